@@ -108,3 +108,62 @@ Cases from the second reading
      - high
      - Only the first ``R - 1`` thresholds of the format are counted.
      - ``test_metric.test_stale_thresholds``
+
+Review of the smaller metric cell
+---------------------------------
+
+The metric array was later rebuilt around the root form of the angular term
+and a registered settings tree with one copy per group of 16 lanes. That
+change was reviewed before its RTL in the same way, from the requirements and
+the specification alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A settings tree 13 registers deep, as the commit lead allows, still
+       held the settings of an earlier commit when the first beat after a
+       one-cycle reset reached the metric, so beats 0 to 2 were measured with
+       64-QAM thresholds after a reset to 16-QAM.
+     - high
+     - The tree is bounded by the first beat after reset: at most 10
+       registers after the bank register before a stage-1 reader, one more per
+       later stage, checked at elaboration. The tree needs no reset.
+     - ``test_reset_banks.test_far_banks_reset``,
+       ``test_reset_banks.test_far_banks_reset_gaps``
+   * - The interface still gave the old latency of 42 and 43 cycles.
+     - high
+     - Both documents give 44 cycles at 128 lanes and 45 at 8.
+     - ``test_top_config.test_full_rate_latency``
+   * - One selected copy per setting cannot serve two reading stages: a commit
+       of ``metric_shift`` from 4 to 5 at full rate needs 5 in stage 4 and 4 in
+       stage 7 in the same cycle.
+     - medium
+     - Each reading stage has its own selected copy, or the value rides down
+       the lane with the beat.
+     - ``test_metric.test_alternate_banks``
+   * - The nearest-point search of stage 8 compared against three boundaries
+       per candidate after the phase subtraction, about twice the stage rule.
+     - medium
+     - The phase is folded about 45 degrees once per cell in stage 7, so each
+       candidate tries at most two points with one boundary.
+     - ``make synth``
+   * - Stage 5 (segment mux and a 16x20 product) and stage 1 (31 compares and
+       a population count) sit slightly over the stage rule.
+     - low
+     - Left to the timing report of full-size synthesis.
+     - ``make synth``
+   * - The text gave ``sa`` a range of 4 to 12, but it cannot fall below 5.
+     - low
+     - Range corrected.
+     - ``test_metric.test_metric_shift``
+   * - The tracker text claimed stability up to a loop delay of 34 for
+       ``ki >= kp + 6``, but that pair is unstable at 34.
+     - low
+     - The text states the admitted pairs at the actual loop delays of 30 and
+       31 instead.
+     - ``test_top_offset.test_offset_ramp`` at the largest gains

@@ -49,6 +49,8 @@ test phase index   5       test phase ``b`` is the angle ``32*b``
 metric             12      unsigned, saturated at 4095
 window sum         17      unsigned
 weight ``w``       14      unsigned, 12 fractional bits, saturated at 16383
+weight root       6       unsigned, see Metric
+radial term       12      unsigned, saturated at 4095
 NCO phase, freq    24      two's complement, 2^24 counts to one turn, wrap
 beat error         18      two's complement, angle counts
 decision           8       unused high bits zero
@@ -159,13 +161,14 @@ of the previous beat (zero before beat 0), under the bank of beat ``t``:
 
 ``e[s]`` is the beat error of beat ``s`` from the unwrapper, defined for
 ``s >= 1``. The update of beat ``t`` depends only on beat indices, so the
-output never depends on where the valid gaps fall. ``D_LOOP`` is 28 at 128
-lanes and 29 at 8 lanes (``LAT_FOT + LAT_METRIC + LAT_WINDOW + LAT_UNWRAP + 3``
+output never depends on where the valid gaps fall. ``D_LOOP`` is 30 at 128
+lanes and 31 at 8 lanes (``LAT_FOT + LAT_METRIC + LAT_WINDOW + LAT_UNWRAP + 3``
 cycles, one beat per cycle at full rate).
 
 The gain fields are offsets, so every setting the register admits is stable at
 this loop delay: ``kp`` runs from 5 to 12 and ``ki`` from ``kp + 7`` to
-``kp + 14``. With ``D_LOOP`` up to 34 the loop is stable for ``ki >= kp + 6``.
+``kp + 14``. At ``D_LOOP`` of 30 and 31 every admitted setting is stable, and
+the least damped one (``kp`` 5, ``ki`` 12) has its largest pole at about 0.992.
 At 61.44 GBd an offset of 200 MHz is 0.003255 turns per symbol, or 54,613
 counts of ``F``.
 
@@ -173,7 +176,10 @@ Metric
 ------
 
 Each lane computes one metric per test phase ``b`` (0 to 31) from its
-magnitude ``m`` and derotated angle ``theta``, under the bank of its beat.
+magnitude ``m`` and derotated angle ``theta``, under the bank of its beat. The
+angular term ``w*dtheta^2`` is formed as the square of ``sqrt(w)*dtheta``, with
+the root taken once per lane and candidate ring, so that each of the 32 cells
+multiplies a short root by a short distance and squares the result.
 
 Ring select
    ``r`` is the number of thresholds ``thr[i]``, for ``i`` from 0 to ``R - 2``,
@@ -189,26 +195,62 @@ Candidates
    the programmed radius ``X = radius[c]`` and the geometry ``g`` of ring ``c``
    in the table above.
 
-Per candidate (shared by the 32 test phases)
-   ``rad = (m - X)^2`` and ``p = X*m``.
-   In Euclidean mode ``w = min((632*p + 32768) >> 16, 16383)``, which is
-   ``p*(2pi/4096)^2`` with 12 fractional bits.
+Weight (per candidate, shared by the 32 test phases)
+   ``p = X*m``. In Euclidean mode ``w = min((632*p + 32768) >> 16, 16383)``,
+   which is ``p*(2pi/4096)^2`` with 12 fractional bits.
    In pMAP mode ``w`` is piecewise linear in ``p``: the segment ``s`` is the
    number of breakpoints ``pwl_bp[1..7]`` with ``pwl_bp[i] <= p``, and
    ``w = clamp(pwl_icpt[s] + ((pwl_slope[s]*(p - pwl_bp[s])) >> 20), 0, 16383)``
    with ``pwl_slope`` signed. Software fits the segments to
    ``p/(k*p + 1)^2 * (2pi/4096)^2 * 4096`` (Eq. 7 of the reference paper).
-   The reset coefficients are the fit for ``k = 0``.
+   The reset coefficients are the fit for ``k = 0``. They give a weight up to
+   6 counts below the Euclidean one, so the two modes are close but not
+   bit-identical at reset.
+
+Radial term and root (per candidate)
+   With ``sh_m = metric_shift``:
+
+   * ``rad = min((m - X)^2 >> sh_m, 4095)``,
+   * ``v = w << (sh_m mod 2)`` and ``h = (sh_m + 1) >> 1``,
+   * ``e = 0`` if ``v < 2^ROOT_IDX_W``, otherwise
+     ``e = ceil((bitlen(v) - ROOT_IDX_W) / 2)``, where ``bitlen(v)`` is the
+     number of bits of ``v`` without leading zeros,
+   * ``root = ROOT[v >> (2*e)]``, from the constant table
+     ``ROOT[i] = floor(2^ROOT_FRAC * sqrt(i) + 1/2)`` for ``i`` from 0 to
+     ``2^ROOT_IDX_W - 1``,
+   * ``sa = ROOT_FRAC + 6 + h - e - A_FRAC - DT_DROP``.
+
+   ``root * 2^(e - ROOT_FRAC)`` approximates ``sqrt(v)``, and
+   ``sqrt(v) * dtheta / 2^(6 + h)`` is ``sqrt(w * dtheta^2 / 2^(12 + sh_m))``,
+   the angular term before the shift, in metric units.
 
 Per cell (test phase ``b``)
    ``phi = (theta - 32*b) mod 1024`` and ``dtheta`` is the smallest
-   ``|phi - P|`` over the point angles ``P`` of geometry ``g`` (0 to 512).
+   ``|phi - P|`` over the point angles ``P`` of geometry ``g``, a plain
+   difference without wrap-around that lies in 0 to 512. Every ring is
+   symmetric about 512, so this equals the distance on the circle, and
+   ``phi`` can be folded to ``min(phi, 1024 - phi)`` first, after which only the
+   points at or below 512 need to be tried.
    The candidate's metric is
-   ``min((rad + ((w*dtheta^2) >> 12)) >> metric_shift, 4095)``, and the cell's
-   metric is the smallest over its valid candidates.
 
-The sum of the radial and angular terms needs 21 bits and never saturates
-before the shift.
+   * ``a = min((root * (dtheta >> DT_DROP)) >> sa, A_MAX)``, with
+     ``A_MAX = 2^(6 + A_FRAC)``,
+   * ``min(rad + ((a * a) >> (2*A_FRAC)), 4095)``,
+
+   and the cell's metric is the smallest over its valid candidates. ``a`` at
+   ``A_MAX`` always gives 4095, the saturated metric.
+
+================  =======  ================================================
+constant          value    meaning
+================  =======  ================================================
+``ROOT_IDX_W``    6        bits of the root table index
+``ROOT_FRAC``     3        fractional bits of the table, ``ROOT`` is 6 bits
+``A_FRAC``        0        fractional bits of ``a``, which is 7 bits
+``DT_DROP``       1        low bits of ``dtheta`` dropped before the product
+================  =======  ================================================
+
+With these values ``e`` runs from 0 to 5, ``h`` from 0 to 4 and ``sa`` from 4
+to 12, and ``root * (dtheta >> DT_DROP)`` needs 14 bits.
 
 Window and phase decision
 -------------------------
@@ -315,7 +357,9 @@ pwl_icpt[s]         ``(10107*s + 4) >> 3``
 
 For another format with half-spacing ``d``, the radius of ring ``c`` is
 ``round(1.646760 * d * sqrt(r^2))`` and each threshold is the rounded-up
-midpoint of two neighbouring radii.
+midpoint of two neighbouring radii. The metric shift that keeps the metric's
+scale is ``round(2*log2(d/12))``, so 16-QAM at ``d = 48`` takes 4, 64-QAM at
+``d = 24`` takes 2 and 256-QAM at ``d = 12`` takes 0.
 
 Epochs and commits
 ------------------
@@ -341,11 +385,71 @@ Latency and flow
 
 There is no stall and no output backpressure. The output data ports carry no
 meaning in a cycle without output valid. At 100% valid every beat leaves
-exactly ``LATENCY`` cycles after it enters, 42 cycles at 128 lanes and 43 at
+exactly ``LATENCY`` cycles after it enters, 44 cycles at 128 lanes and 45 at
 8 lanes, for every format, metric and ``N``. Each valid input beat gives
 exactly one output beat, in order. With gaps a beat leaves when the ``K``-th
 valid beat after it has entered plus a fixed delay, so its latency grows by
 the gap.
+
+Pipeline
+--------
+
+Every stage advances in every cycle and carries the beat tag. Only the window
+input registers and the state carried from beat to beat are enabled by the
+input valid. The stages of each unit, in cycles from its input register to its
+output register, are
+
+==================  ==========  =============================================
+unit                cycles      content
+==================  ==========  =============================================
+input register      1           symbols and tag
+polar               7           fold, 12 micro-rotations, rounding
+tracker             2           NCO angle, subtraction
+metric              12          see below
+window              ``K`` + 8   held beats, sums, argmin
+unwrap              4           prefix sum, carry, beat error
+out                 8           derotation, slicing, decoding
+output register     1           outputs
+==================  ==========  =============================================
+
+The metric's stages are
+
+=====  ====================================================================
+stage  content
+=====  ====================================================================
+1      threshold compares and ring count, both banks
+2      ring of the beat's bank, candidates, radii and geometries
+3      ``p = X*m`` and ``m - X``
+4      radial term, weight segment
+5      segment product
+6      weight, clamped
+7      root table index ``v >> (2*e)`` and ``sa``, and in each cell
+       the folded ``phi``
+8      root from the table, and in each cell ``dtheta``
+9      ``a`` in each cell
+10     candidate metrics in each cell
+11     first two levels of the smallest of five
+12     smallest and output register
+=====  ====================================================================
+
+The metric's settings reach its lanes through a registered tree: the bank
+registers, one copy of each bank's settings and of the values derived from
+them (the weight offsets ``pwl_icpt*2^20 - pwl_slope*pwl_bp``), one copy per
+group of 16 lanes, and in each group the copy selected by the bank of the beat
+one stage ahead of its use, with the beat's bank bit copied per group. A
+setting read in more than one stage (``metric_shift`` in stages 4 and 7) has a
+selected copy for each, or is carried down the lane with the beat. A net that
+enters a lane therefore drives at most 16 lanes, and a net that enters a cell
+comes from its own lane, at every lane count.
+
+The tree's depth is bounded by the first beat after reset, not by the commit
+lead. Reset loads the bank registers in the cycle ``r`` in which ``i_rst_n`` is
+sampled low, and the first beat after reset can reach the metric's first stage
+in cycle ``r + LAT_IN + LAT_POLAR + LAT_FOT + 1``. A setting therefore passes
+at most ``LAT_IN + LAT_POLAR + LAT_FOT`` (10) registers after the bank
+register before a stage-1 reader, and one more for each later stage, so the
+tree needs no reset of its own. A commit leaves more time, because its first
+beat enters at least ``COMMIT_LEAD`` cycles after the bank is loaded.
 
 Reset
 -----

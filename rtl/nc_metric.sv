@@ -24,122 +24,192 @@ module nc_metric
 
   localparam int BANKS = 2;
 
+  // settings tree, in registers after the bank register up to each reader
+  localparam int TREE_DEPTH_MAX = LAT_IN + LAT_POLAR + LAT_FOT;
+  localparam int BANK_COPY_DEPTH = 1;
+  localparam int OFFSET_STEPS = 3;
+  localparam int RING_SET_DEPTH = BANK_COPY_DEPTH + 1;
+  localparam int CAND_SET_DEPTH = BANK_COPY_DEPTH + 2;
+  localparam int WEIGHT_SET_DEPTH = BANK_COPY_DEPTH + OFFSET_STEPS + 2;
+  localparam int ROOT_SHIFT_DEPTH = BANK_COPY_DEPTH + 2;
+
   if (LAT_METRIC != STAGE_OUT) begin : g_check_latency
     $error("nc_metric: the pipeline has STAGE_OUT stages");
   end
 
   // the lane and cell code registers each step exactly one stage after the one it reads
   if (STAGE_CAND != STAGE_RING + 1 || STAGE_PRODUCT != STAGE_CAND + 1 ||
-      STAGE_SEGMENT != STAGE_PRODUCT + 1 || STAGE_PWL_MUL != STAGE_SEGMENT + 1 ||
-      STAGE_WEIGHT != STAGE_PWL_MUL + 1 || STAGE_DIFF != STAGE_PWL_MUL + 1 ||
-      STAGE_SQUARE != STAGE_WEIGHT + 1 || STAGE_SQUARE != STAGE_DIFF + 1 ||
-      STAGE_SUM != STAGE_SQUARE + 1 ||
-      STAGE_MIN != STAGE_SUM + 1 || STAGE_OUT != STAGE_MIN + 1) begin : g_check_stages
+      STAGE_RAD != STAGE_PRODUCT + 1 || STAGE_SEGMENT != STAGE_PRODUCT + 1 ||
+      STAGE_PWL_MUL != STAGE_SEGMENT + 1 || STAGE_WEIGHT != STAGE_PWL_MUL + 1 ||
+      STAGE_ROOT_INDEX != STAGE_WEIGHT + 1 || STAGE_FOLD != STAGE_ROOT_INDEX ||
+      STAGE_ROOT != STAGE_ROOT_INDEX + 1 || STAGE_DTHETA != STAGE_FOLD + 1 ||
+      STAGE_ANGLE != STAGE_ROOT + 1 || STAGE_ANGLE != STAGE_DTHETA + 1 ||
+      STAGE_SUM != STAGE_ANGLE + 1 || STAGE_MIN != STAGE_SUM + 1 ||
+      STAGE_OUT != STAGE_MIN + 1) begin : g_check_stages
     $error("nc_metric: stage numbers do not match the lane and cell pipelines");
+  end
+
+  // The tree has no reset. The first beat after reset reads the settings of stage s from copies
+  // loaded TREE_DEPTH_MAX + s - 1 cycles after the banks, so no copy may lie deeper than that.
+  if (RING_SET_DEPTH - STAGE_RING > TREE_DEPTH_MAX - 1 ||
+      CAND_SET_DEPTH - STAGE_CAND > TREE_DEPTH_MAX - 1 ||
+      WEIGHT_SET_DEPTH - STAGE_SEGMENT > TREE_DEPTH_MAX - 1 ||
+      ROOT_SHIFT_DEPTH - STAGE_ROOT_INDEX > TREE_DEPTH_MAX - 1) begin : g_check_tree
+    $error("nc_metric: a setting reaches its stage later than the first beat after reset");
+  end
+
+  if (GROUPS * GROUP_LANES != LANES) begin : g_check_groups
+    $error("nc_metric: LANES must be a multiple of GROUP_LANES");
   end
 
   if ((1 << PIDX_W) != PHASES || PHASE_STEP != (1 << (QUAD_ANGLE_W - PIDX_W))) begin : g_check_phases
     $error("nc_metric: test phase b must be the quadrant angle b << (QUAD_ANGLE_W - PIDX_W)");
   end
 
+  if (DTHETA_MAX >= (1 << FOLD_W) || SA_MIN < 0 || ROOT_EXP_MAX < 1) begin : g_check_angle
+    $error("nc_metric: root table word lengths do not fit the angle and weight formats");
+  end
+
   if (MIN_GROUPS > 2) begin : g_check_span
     $error("nc_metric: the min tree takes at most eight candidate rings");
   end
 
+  // settings of a bank as each stage reads them, each from a few fields of the bank
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic nc_ring_set_t ring_set(nc_bank_t bank);
+    ring_set.thr = bank.thr;
+    for (int i = 0; i < NUM_THR; i++) begin
+      ring_set.thr_used[i] = i < ring_count(bank.fmt) - 1;
+    end
+  endfunction
+
+  function automatic nc_cand_set_t cand_set(nc_bank_t bank);
+    cand_set.fmt = bank.fmt;
+    cand_set.ring_last = RING_W'(ring_count(bank.fmt) - 1);
+    cand_set.radius = bank.radius;
+  endfunction
+
+  function automatic nc_weight_set_t weight_set(nc_bank_t bank);
+    weight_set.shift = bank.metric_shift;
+    weight_set.bp = bank.pwl_bp[PWL_SEGS-1:1];
+    for (int s = 0; s < PWL_SEGS; s++) begin
+      if (bank.metric == METRIC_PMAP) begin
+        weight_set.slope[s] = bank.pwl_slope[s];
+        weight_set.offset[s] = (OFFSET_W'(bank.pwl_icpt[s]) << SLOPE_FRAC) -
+            OFFSET_W'($signed(bank.pwl_slope[s])) * OFFSET_W'($signed({1'b0, bank.pwl_bp[s]}));
+      end else begin
+        weight_set.slope[s]  = SLOPE_W'(EUCLID_SLOPE);
+        weight_set.offset[s] = EUCLID_OFFSET;
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // bank copies
-  logic [BANKS-1:0][NUM_THR-1:0][MAG_W-1:0] thr_bank_r;
-  logic [BANKS-1:0][NUM_THR-1:0] thr_used_bank_r;
-  nc_format_e fmt_bank_r[BANKS];
-  logic [RING_W-1:0] ring_last_bank_r[BANKS];
-  logic [NUM_RINGS-1:0][MAG_W-1:0] radius_bank_r[BANKS];
-  logic pmap_bank_r[BANKS];
-  logic [PWL_SEGS-1:0][PROD_W-1:0] bp_bank_r[BANKS];
-  logic [PWL_SEGS-1:0][SLOPE_W-1:0] slope_bank_r[BANKS];
-  logic [PWL_SEGS-1:0][WEIGHT_W-1:0] icpt_bank_r[BANKS];
-  logic [PWL_SEGS-1:0][WEIGHT_W-1:0] icpt_late_r[BANKS];
-  logic signed [PWL_LOW_W-1:0] bp_low_product[BANKS][PWL_SEGS];
-  logic signed [PWL_HIGH_W-1:0] bp_high_product[BANKS][PWL_SEGS];
-  logic signed [PWL_LOW_W-1:0] bp_low_r[BANKS][PWL_SEGS];
-  logic signed [PWL_HIGH_W-1:0] bp_high_r[BANKS][PWL_SEGS];
-  logic [PWL_SEGS-1:0][PWL_ACC_W-1:0] offset_bank_r[BANKS];
-  logic [SHIFT_W-1:0] shift_bank_r[BANKS];
+  nc_ring_set_t [BANKS-1:0] ring_bank_r;
+  nc_cand_set_t [BANKS-1:0] cand_bank_r;
+  logic [BANKS-1:0][SHIFT_W-1:0] shift_bank_r;
+  logic [BANKS-1:0] pmap_bank_r;
+  logic [BANKS-1:0][PWL_SEGS-1:0][PROD_W-1:0] bp_bank_r;
+  logic [BANKS-1:0][PWL_SEGS-1:0][SLOPE_W-1:0] slope_bank_r;
+  logic [BANKS-1:0][PWL_SEGS-1:0][WEIGHT_W-1:0] icpt_bank_r;
 
-  // copies selected by the bank of the beat one stage ahead of their use
-  nc_format_e fmt_sel_r;
-  logic [RING_W-1:0] ring_last_sel_r;
-  logic [NUM_RINGS-1:0][MAG_W-1:0] radius_sel_r;
-  logic [PWL_SEGS-1:1][PROD_W-1:0] bp_sel_r;
-  logic [PWL_SEGS-1:0][SLOPE_W-1:0] slope_sel_r;
-  logic [PWL_SEGS-1:0][PWL_ACC_W-1:0] offset_sel_r;
-  logic [SHIFT_W-1:0] shift_sel_r;
+  // offsets, slope*bp in parts, summed, then taken from the intercept
+  nc_pwl_parts_t [BANKS-1:0][PWL_SEGS-1:0] bp_parts_r;
+  logic [BANKS-1:0][PWL_SEGS-1:0][BP_PRODUCT_W-1:0] bp_product_r;
+  logic [BANKS-1:0][PWL_SEGS-1:0][OFFSET_W-1:0] offset_bank_r;
+  nc_weight_set_t [BANKS-1:0] weight_bank;
 
-  // beat tags
+  // group copies of both banks, and the copy that each stage reads
+  nc_ring_set_t [BANKS-1:0] ring_group_r[GROUPS];
+  nc_cand_set_t [BANKS-1:0] cand_group_r[GROUPS];
+  nc_weight_set_t [BANKS-1:0] weight_group_r[GROUPS];
+  logic [BANKS-1:0][SHIFT_W-1:0] shift_group_r[GROUPS];
+  nc_cand_set_t cand_sel_r[GROUPS];
+  nc_weight_set_t weight_sel_r[GROUPS];
+  logic [SHIFT_W-1:0] shift_sel_r[GROUPS];
+
+  // beat tags, and the valid and bank bits of each group
   nc_tag_t tag_r[STAGE_OUT:STAGE_RING];
+  logic [GROUPS-1:0] valid_group_r;
+  logic [GROUPS-1:0] bank_group_r[STAGE_ROOT_INDEX-2:STAGE_RING];
+
+  // settings that each reading stage expects, for the checks
+  nc_ring_set_t ring_set_want;
+  nc_cand_set_t cand_set_want;
+  nc_weight_set_t weight_set_want;
+  logic [SHIFT_W-1:0] root_shift_want;
 
   // lane values shared by the cells
+  logic [LANES-1:0] lane_valid;
   logic [LANES-1:0][QUAD_ANGLE_W-1:0] theta;
-  nc_points_t [LANES-1:0][CANDS-1:0] point;
-  nc_bounds_t [LANES-1:0][CANDS-1:0] bound;
-  logic [LANES-1:0][CANDS-1:0][WEIGHT_W-1:0] weight;
+  nc_fold_points_t [LANES-1:0][CANDS-1:0] point;
+  logic [LANES-1:0][CANDS-1:0][ROOT_W-1:0] root;
+  logic [LANES-1:0][CANDS-1:0][SA_W-1:0] sa;
   logic [LANES-1:0][CANDS-1:0][RAD_W-1:0] rad;
 
-  // bank copies, offsets formed once per bank
-  // slope*bp is taken in two halves and summed a cycle later, which the commit lead covers
-  always_comb begin
+  // Equal copies must stay apart, so synthesis is told not to join them. Many of the used flags
+  // of the thresholds are equal, and each drives its own copy in every group.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
     for (int b = 0; b < BANKS; b++) begin
-      for (int s = 0; s < PWL_SEGS; s++) begin
-        bp_low_product[b][s] = PWL_LOW_W'($signed(slope_bank_r[b][s])) *
-            $signed({{(PWL_LOW_W - PWL_HALF_W) {1'b0}}, bp_bank_r[b][s][PWL_HALF_W-1:0]});
-        bp_high_product[b][s] = PWL_HIGH_W'($signed(slope_bank_r[b][s])) * $signed(
-            {{(PWL_HIGH_W - PROD_W + PWL_HALF_W) {1'b0}}, bp_bank_r[b][s][PROD_W-1:PWL_HALF_W]});
-      end
+      ring_bank_r[b] <= ring_set(i_bank[b]);
+      cand_bank_r[b] <= cand_set(i_bank[b]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < BANKS; b++) begin
-      thr_bank_r[b] <= i_bank[b].thr;
-      for (int i = 0; i < NUM_THR; i++) begin
-        thr_used_bank_r[b][i] <= i < ring_count(i_bank[b].fmt) - 1;
-      end
-      fmt_bank_r[b] <= i_bank[b].fmt;
-      ring_last_bank_r[b] <= RING_W'(ring_count(i_bank[b].fmt) - 1);
-      radius_bank_r[b] <= i_bank[b].radius;
+      shift_bank_r[b] <= i_bank[b].metric_shift;
       pmap_bank_r[b] <= i_bank[b].metric == METRIC_PMAP;
       bp_bank_r[b] <= i_bank[b].pwl_bp;
       slope_bank_r[b] <= i_bank[b].pwl_slope;
       icpt_bank_r[b] <= i_bank[b].pwl_icpt;
-      icpt_late_r[b] <= icpt_bank_r[b];
-      shift_bank_r[b] <= i_bank[b].metric_shift;
+    end
+  end
+
+  // offsets in OFFSET_STEPS registers
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < BANKS; b++) begin
       for (int s = 0; s < PWL_SEGS; s++) begin
-        bp_low_r[b][s] <= bp_low_product[b][s];
-        bp_high_r[b][s] <= bp_high_product[b][s];
-        offset_bank_r[b][s] <= (PWL_ACC_W'(icpt_late_r[b][s]) << SLOPE_FRAC) -
-            PWL_ACC_W'(bp_low_r[b][s]) - (PWL_ACC_W'(bp_high_r[b][s]) <<< PWL_HALF_W);
+        bp_parts_r[b][s]   <= pwl_parts(slope_bank_r[b][s], bp_bank_r[b][s]);
+        bp_product_r[b][s] <= BP_PRODUCT_W'(pwl_parts_sum(bp_parts_r[b][s]));
+        if (pmap_bank_r[b]) begin
+          offset_bank_r[b][s] <= (OFFSET_W'(icpt_bank_r[b][s]) << SLOPE_FRAC) -
+              OFFSET_W'($signed(bp_product_r[b][s]));
+        end else begin
+          offset_bank_r[b][s] <= EUCLID_OFFSET;
+        end
       end
     end
   end
 
-  // selected copies, but ring select takes both banks because it is the first stage
-  always_ff @(posedge i_clk) begin
-    fmt_sel_r <= fmt_bank_r[i_tag.bank];
-    ring_last_sel_r <= ring_last_bank_r[i_tag.bank];
-    radius_sel_r <= radius_bank_r[i_tag.bank];
-
-    for (int s = 1; s < PWL_SEGS; s++) begin
-      bp_sel_r[s] <= bp_bank_r[tag_r[STAGE_SEGMENT-2].bank][s];
-    end
-    if (pmap_bank_r[tag_r[STAGE_SEGMENT-2].bank]) begin
-      slope_sel_r  <= slope_bank_r[tag_r[STAGE_SEGMENT-2].bank];
-      offset_sel_r <= offset_bank_r[tag_r[STAGE_SEGMENT-2].bank];
-    end else begin
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      weight_bank[b].shift = shift_bank_r[b];
+      weight_bank[b].bp = bp_bank_r[b][PWL_SEGS-1:1];
       for (int s = 0; s < PWL_SEGS; s++) begin
-        slope_sel_r[s]  <= SLOPE_W'(EUCLID_SLOPE);
-        offset_sel_r[s] <= EUCLID_OFFSET;
+        weight_bank[b].slope[s] = pmap_bank_r[b] ? slope_bank_r[b][s] : SLOPE_W'(EUCLID_SLOPE);
       end
+      weight_bank[b].offset = offset_bank_r[b];
     end
+  end
 
-    shift_sel_r <= shift_bank_r[tag_r[STAGE_OUT-2].bank];
+  // group copies, kept apart in synthesis
+  // The copy for stage 2 is selected by the input tag, because no earlier copy of the bank bit
+  // exists.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      ring_group_r[g] <= ring_bank_r;
+      cand_group_r[g] <= cand_bank_r;
+      weight_group_r[g] <= weight_bank;
+      shift_group_r[g] <= shift_bank_r;
+
+      cand_sel_r[g] <= cand_group_r[g][i_tag.bank];
+      weight_sel_r[g] <= weight_group_r[g][bank_group_r[STAGE_SEGMENT-2][g]];
+      shift_sel_r[g] <= shift_group_r[g][bank_group_r[STAGE_ROOT_INDEX-2][g]];
+    end
   end
 
   // tag pipeline
@@ -156,45 +226,59 @@ module nc_metric
     end
   end
 
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_group_r <= '0;
+      for (int stage = STAGE_RING; stage <= STAGE_ROOT_INDEX - 2; stage++) begin
+        bank_group_r[stage] <= '0;
+      end
+    end else begin
+      valid_group_r <= {GROUPS{i_tag.valid}};
+      bank_group_r[STAGE_RING] <= {GROUPS{i_tag.bank}};
+      for (int stage = STAGE_RING + 1; stage <= STAGE_ROOT_INDEX - 2; stage++) begin
+        bank_group_r[stage] <= bank_group_r[stage-1];
+      end
+    end
+  end
+
   assign o_tag = tag_r[STAGE_OUT];
 
   // lanes and cells
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    localparam int GROUP = lane / GROUP_LANES;
+
     nc_metric_lane u_lane (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_ring_valid(tag_r[STAGE_RING].valid),
+        .i_valid     (valid_group_r[GROUP]),
+        .i_bank      (bank_group_r[STAGE_RING][GROUP]),
         .i_mag       (i_mag[lane]),
         .i_theta     (i_angle[lane][QUAD_ANGLE_W-1:0]),
-        .i_thr       (thr_bank_r),
-        .i_thr_used  (thr_used_bank_r),
-        .i_ring_bank (tag_r[STAGE_RING].bank),
-        .i_fmt       (fmt_sel_r),
-        .i_ring_last (ring_last_sel_r),
-        .i_radius    (radius_sel_r),
-        .i_pwl_bp    (bp_sel_r),
-        .i_pwl_slope (slope_sel_r),
-        .i_pwl_offset(offset_sel_r),
+        .i_ring_set  (ring_group_r[GROUP]),
+        .i_cand_set  (cand_sel_r[GROUP]),
+        .i_weight_set(weight_sel_r[GROUP]),
+        .i_root_shift(shift_sel_r[GROUP]),
+        .o_valid     (lane_valid[lane]),
         .o_theta     (theta[lane]),
         .o_point     (point[lane]),
-        .o_bound     (bound[lane]),
-        .o_weight    (weight[lane]),
+        .o_root      (root[lane]),
+        .o_sa        (sa[lane]),
         .o_rad       (rad[lane])
     );
 
     for (genvar phase = 0; phase < PHASES; phase++) begin : g_cell
       nc_metric_cell u_cell (
-          .i_clk       (i_clk),
-          .i_rst_n     (i_rst_n),
-          .i_diff_valid(tag_r[STAGE_DIFF].valid),
-          .i_phase     (PIDX_W'(phase)),
-          .i_theta     (theta[lane]),
-          .i_point     (point[lane]),
-          .i_bound     (bound[lane]),
-          .i_weight    (weight[lane]),
-          .i_rad       (rad[lane]),
-          .i_shift     (shift_sel_r),
-          .o_metric    (o_metric[lane][phase])
+          .i_clk   (i_clk),
+          .i_rst_n (i_rst_n),
+          .i_phase (PIDX_W'(phase)),
+          .i_valid (lane_valid[lane]),
+          .i_theta (theta[lane]),
+          .i_point (point[lane]),
+          .i_root  (root[lane]),
+          .i_sa    (sa[lane]),
+          .i_rad   (rad[lane]),
+          .o_metric(o_metric[lane][phase])
       );
     end
   end
@@ -216,5 +300,45 @@ module nc_metric
   a_metric_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tag.valid |-> !$isunknown(o_metric))
   else $error("valid beat with unknown metrics");
+
+  // each group copy of the tag follows the tag, and each reading stage sees its beat's bank
+  assign ring_set_want   = ring_set(i_bank[i_tag.bank]);
+  assign cand_set_want   = cand_set(i_bank[tag_r[STAGE_CAND-1].bank]);
+  assign weight_set_want = weight_set(i_bank[tag_r[STAGE_SEGMENT-1].bank]);
+  assign root_shift_want = i_bank[tag_r[STAGE_ROOT_INDEX-1].bank].metric_shift;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_check_group
+    for (genvar stage = STAGE_RING; stage <= STAGE_ROOT_INDEX - 2; stage++) begin : g_stage
+      a_group_bank :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          bank_group_r[stage][g] == tag_r[stage].bank)
+      else $error("group %0d: bank bit of stage %0d differs from the tag", g, stage);
+    end
+
+    a_group_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_group_r[g] == tag_r[STAGE_RING].valid)
+    else $error("group %0d: valid bit differs from the tag", g);
+
+    a_ring_set_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_tag.valid |-> ring_group_r[g][i_tag.bank] == ring_set_want)
+    else $error("group %0d: stage 1 thresholds differ from the bank of the beat", g);
+
+    a_cand_set_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tag_r[STAGE_CAND-1].valid |-> cand_sel_r[g] == cand_set_want)
+    else $error("group %0d: stage 2 radii differ from the bank of the beat", g);
+
+    a_weight_set_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tag_r[STAGE_SEGMENT-1].valid |-> weight_sel_r[g] == weight_set_want)
+    else $error("group %0d: stage 4 weight settings differ from the bank of the beat", g);
+
+    a_root_shift_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tag_r[STAGE_ROOT_INDEX-1].valid |-> shift_sel_r[g] == root_shift_want)
+    else $error("group %0d: stage 7 metric shift differs from the bank of the beat", g);
+  end
 
 endmodule

@@ -5,18 +5,17 @@ module nc_metric_cell
 (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_diff_valid,
 
     // tied to a constant, so that one cell module serves every test phase
     input logic [PIDX_W-1:0] i_phase,
 
-    // lane values
-    input logic       [QUAD_ANGLE_W-1:0]               i_theta,
-    input nc_points_t [       CANDS-1:0]               i_point,
-    input nc_bounds_t [       CANDS-1:0]               i_bound,
-    input logic       [       CANDS-1:0][WEIGHT_W-1:0] i_weight,
-    input logic       [       CANDS-1:0][   RAD_W-1:0] i_rad,
-    input logic       [     SHIFT_W-1:0]               i_shift,
+    // lane values, each one stage ahead of its reader
+    input logic                                           i_valid,
+    input logic            [QUAD_ANGLE_W-1:0]             i_theta,
+    input nc_fold_points_t [       CANDS-1:0]             i_point,
+    input logic            [       CANDS-1:0][ROOT_W-1:0] i_root,
+    input logic            [       CANDS-1:0][  SA_W-1:0] i_sa,
+    input logic            [       CANDS-1:0][ RAD_W-1:0] i_rad,
 
     output logic [METRIC_W-1:0] o_metric
 );
@@ -27,72 +26,86 @@ module nc_metric_cell
   localparam int MIN_PAD = 4 * MIN_GROUPS;
   localparam int STEP_W = QUAD_ANGLE_W - PIDX_W;
 
-  // nearest point
-  logic        [QUAD_ANGLE_W-1:0]                   phi;
-  logic        [       CANDS-1:0][QUAD_ANGLE_W-1:0] nearest;
-  logic signed [      DIFF_W-1:0]                   diff_nxt    [CANDS];
-  logic signed [      DIFF_W-1:0]                   diff_r      [CANDS];
+  // folded angle and distance to the nearest point
+  logic [QUAD_ANGLE_W-1:0]                      phi;
+  logic [      FOLD_W-1:0]                      fold_nxt;
+  logic [      FOLD_W-1:0]                      fold_r;
+  logic [       CANDS-1:0][         FOLD_W-1:0] nearest;
+  logic [       CANDS-1:0][         FOLD_W-1:0] dtheta;
+  logic [       CANDS-1:0][  DTHETA_USED_W-1:0] dtheta_nxt;
+  logic [       CANDS-1:0][  DTHETA_USED_W-1:0] dtheta_r;
 
-  // angular and radial terms
-  logic        [       CANDS-1:0][   DIFF_SQ_W-1:0] diff_sq_nxt;
-  logic        [       CANDS-1:0][   DIFF_SQ_W-3:0] sq_upper_r;
-  logic        [       CANDS-1:0]                   sq_odd_r;
-  logic        [       CANDS-1:0][   DIFF_SQ_W-1:0] diff_sq;
-  logic        [       CANDS-1:0][    WEIGHT_W-1:0] weight_r;
-  logic        [       CANDS-1:0][   PRODUCT_W-1:0] sum_full;
-  logic        [       CANDS-1:0][   SUM_RAW_W-1:0] sum_r;
+  // angular term and candidate metrics
+  logic [       CANDS-1:0][ANGLE_PRODUCT_W-1:0] angle_product;
+  logic [       CANDS-1:0][ANGLE_PRODUCT_W-1:0] angle_scaled;
+  logic [       CANDS-1:0][            A_W-1:0] a_nxt;
+  logic [       CANDS-1:0][            A_W-1:0] a_r;
+  logic [       CANDS-1:0][         A_SQ_W-1:0] a_square;
+  logic [       CANDS-1:0][     CAND_SUM_W-1:0] sum;
+  logic [       CANDS-1:0][       METRIC_W-1:0] cand_nxt;
+  logic [       CANDS-1:0][       METRIC_W-1:0] cand_r;
 
   // smallest candidate
-  logic        [     MIN_PAD-1:0][   SUM_RAW_W-1:0] padded;
-  logic        [2*MIN_GROUPS-1:0][   SUM_RAW_W-1:0] pair;
-  logic        [  MIN_GROUPS-1:0][   SUM_RAW_W-1:0] group_nxt;
-  logic        [  MIN_GROUPS-1:0][   SUM_RAW_W-1:0] group_r;
-  logic        [   SUM_RAW_W-1:0]                   best;
-  logic        [   SUM_RAW_W-1:0]                   shifted;
-  logic        [    METRIC_W-1:0]                   metric_nxt;
-  logic        [    METRIC_W-1:0]                   metric_r;
+  logic [     MIN_PAD-1:0][       METRIC_W-1:0] padded;
+  logic [2*MIN_GROUPS-1:0][       METRIC_W-1:0] pair;
+  logic [  MIN_GROUPS-1:0][       METRIC_W-1:0] group_nxt;
+  logic [  MIN_GROUPS-1:0][       METRIC_W-1:0] group_r;
+  logic [    METRIC_W-1:0]                      best;
+  logic [    METRIC_W-1:0]                      metric_r;
 
-  function automatic logic [SUM_RAW_W-1:0] smaller(input logic [SUM_RAW_W-1:0] a,
-                                                   input logic [SUM_RAW_W-1:0] b);
+  function automatic logic [METRIC_W-1:0] smaller(input logic [METRIC_W-1:0] a,
+                                                  input logic [METRIC_W-1:0] b);
     return (b < a) ? b : a;
   endfunction
 
-  // test phase removed inside the quadrant
+  // stage 7: test phase removed inside the quadrant, folded about the half quadrant
   assign phi = i_theta - {i_phase, STEP_W'(0)};
+  assign fold_nxt = (phi > QUAD_ANGLE_W'(DTHETA_MAX)) ? -phi : phi;
 
-  // boundaries are ascending, so the last one passed names the point
+  // stage 8: nearest of the points at or below the fold, low bits of the distance dropped
   always_comb begin
     for (int k = 0; k < CANDS; k++) begin
-      nearest[k] = i_point[k][0];
-      for (int n = 0; n < RING_BOUNDS; n++) begin
-        if (phi > i_bound[k][n]) begin
-          nearest[k] = i_point[k][n+1];
-        end
+      nearest[k] = (fold_r > i_point[k].bound) ? i_point[k].point[1] : i_point[k].point[0];
+      if (fold_r >= nearest[k]) begin
+        dtheta[k] = fold_r - nearest[k];
+      end else begin
+        dtheta[k] = nearest[k] - fold_r;
       end
-      diff_nxt[k] = $signed({1'b0, phi}) - $signed({1'b0, nearest[k]});
+      dtheta_nxt[k] = dtheta[k][FOLD_W-1:DT_DROP];
     end
   end
 
+  // stage 9: a = min((root*dtheta) >> sa, A_MAX)
   always_comb begin
     for (int k = 0; k < CANDS; k++) begin
-      diff_sq_nxt[k] = DIFF_SQ_W'(diff_r[k] * diff_r[k]);
+      angle_product[k] = ANGLE_PRODUCT_W'(i_root[k]) * ANGLE_PRODUCT_W'(dtheta_r[k]);
+      angle_scaled[k]  = angle_product[k] >> i_sa[k];
+      if (angle_scaled[k] > ANGLE_PRODUCT_W'(A_MAX)) begin
+        a_nxt[k] = A_W'(A_MAX);
+      end else begin
+        a_nxt[k] = A_W'(angle_scaled[k]);
+      end
     end
   end
 
-  // rad + ((w*dtheta^2) >> 12) taken as one product with the radial term below its fraction
+  // stage 10: rad + a^2, saturated
   always_comb begin
     for (int k = 0; k < CANDS; k++) begin
-      diff_sq[k] = {sq_upper_r[k], 1'b0, sq_odd_r[k]};
-      sum_full[k] = PRODUCT_W'(weight_r[k]) * PRODUCT_W'(diff_sq[k]) +
-          (PRODUCT_W'(i_rad[k]) << WEIGHT_FRAC);
+      a_square[k] = A_SQ_W'(a_r[k]) * A_SQ_W'(a_r[k]);
+      sum[k] = CAND_SUM_W'(i_rad[k]) + CAND_SUM_W'(a_square[k] >> (2 * A_FRAC));
+      if (sum[k] > CAND_SUM_W'(METRIC_MAX)) begin
+        cand_nxt[k] = METRIC_W'(METRIC_MAX);
+      end else begin
+        cand_nxt[k] = METRIC_W'(sum[k]);
+      end
     end
   end
 
-  // min tree, padded with the largest sum
+  // stages 11 and 12: min tree, padded with the largest metric
   always_comb begin
     padded = '1;
     for (int k = 0; k < CANDS; k++) begin
-      padded[k] = sum_r[k];
+      padded[k] = cand_r[k];
     end
     for (int g = 0; g < MIN_GROUPS; g++) begin
       pair[2*g] = smaller(padded[4*g], padded[4*g+1]);
@@ -101,47 +114,34 @@ module nc_metric_cell
     end
   end
 
-  // the shift and saturation rise with the sum, so they follow the minimum
   always_comb begin
     best = group_r[0];
     for (int g = 1; g < MIN_GROUPS; g++) begin
       best = smaller(best, group_r[g]);
     end
-    shifted = best >> i_shift;
-    if (shifted > SUM_RAW_W'(METRIC_MAX)) begin
-      metric_nxt = METRIC_W'(METRIC_MAX);
-    end else begin
-      metric_nxt = METRIC_W'(shifted);
-    end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int k = 0; k < CANDS; k++) begin
-      diff_r[k] <= diff_nxt[k];
-    end
-    // bit 1 of a square is always zero, so it is not stored and the product loses a row
-    for (int k = 0; k < CANDS; k++) begin
-      sq_upper_r[k] <= diff_sq_nxt[k][DIFF_SQ_W-1:2];
-      sq_odd_r[k]   <= diff_sq_nxt[k][0];
-    end
-    // The weight is registered again in each cell, so that the product starts from a local
-    // copy and not from the fan-out to all cells of the lane.
-    weight_r <= i_weight;
-    for (int k = 0; k < CANDS; k++) begin
-      sum_r[k] <= sum_full[k][PRODUCT_W-1:WEIGHT_FRAC];
-    end
+    fold_r   <= fold_nxt;
+    dtheta_r <= dtheta_nxt;
+    a_r      <= a_nxt;
+    cand_r   <= cand_nxt;
     group_r  <= group_nxt;
-    metric_r <= metric_nxt;
+    metric_r <= best;
   end
 
   assign o_metric = metric_r;
 
-  // nearest point never more than half a quadrant away
-  for (genvar k = 0; k < CANDS; k++) begin : g_check_diff
-    a_diff_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_diff_valid |->
-        int'(diff_r[k]) >= -DIST_MAX && int'(diff_r[k]) <= DIST_MAX)
-    else $error("phase %0d candidate %0d: angle distance %0d", i_phase, k, diff_r[k]);
+  for (genvar k = 0; k < CANDS; k++) begin : g_check_cand
+    // nearest point never more than half a quadrant away
+    a_dtheta_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid |-> dtheta_r[k] <= DTHETA_USED_W'(DTHETA_USED_MAX))
+    else $error("phase %0d candidate %0d: angle distance %0d", i_phase, k, dtheta_r[k]);
+
+    a_angle_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> a_r[k] <= A_W'(A_MAX))
+    else $error("phase %0d candidate %0d: a = %0d above A_MAX", i_phase, k, a_r[k]);
   end
 
 endmodule

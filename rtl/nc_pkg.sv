@@ -57,7 +57,7 @@ package nc_pkg;
   localparam int LAT_IN = 1;
   localparam int LAT_POLAR = 7;
   localparam int LAT_FOT = 2;
-  localparam int LAT_METRIC = 10;
+  localparam int LAT_METRIC = 12;
   localparam int LAT_WINDOW_CORE = 8;
   localparam int LAT_WINDOW = HOLD_BEATS + LAT_WINDOW_CORE;
   localparam int LAT_UNWRAP = 4;
@@ -114,10 +114,10 @@ package nc_pkg;
 
   function automatic int ring_count(nc_format_e fmt);
     case (fmt)
-      FMT_QPSK: return 1;
+      FMT_QPSK:  return 1;
       FMT_QAM16: return 3;
       FMT_QAM64: return 9;
-      default: return 32;
+      default:   return 32;
     endcase
   endfunction
 

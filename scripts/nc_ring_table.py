@@ -8,10 +8,12 @@ from pathlib import Path
 
 TURN = 4096
 QUARTER = TURN // 4
-ANGLE_W = 10
+FOLD = QUARTER // 2
+FOLD_W = FOLD.bit_length()
 RING_W = 5
 NUM_RINGS = 32
 RING_POINTS = 4
+FOLD_POINTS = 2
 FORMATS = (("QPSK", 1), ("QAM16", 3), ("QAM64", 7), ("QAM256", 15))
 
 
@@ -58,12 +60,11 @@ def format_maps(table):
     return maps
 
 
-def padded(angles):
-    # unused boundaries sit at the top of the quadrant so that no angle passes them
-    bounds = [(angles[k] + angles[k + 1]) // 2 for k in range(len(angles) - 1)]
-    points = angles + [angles[-1]] * (RING_POINTS - len(angles))
-    bounds = bounds + [QUARTER - 1] * (RING_POINTS - 1 - len(bounds))
-    return points, bounds
+def folded(angles):
+    # points at or below the fold, the last one repeated, and the boundary between the two
+    low = [a for a in angles if a <= FOLD]
+    points = low + [low[-1]] * (FOLD_POINTS - len(low))
+    return points, (points[0] + points[1]) // 2
 
 
 def check(table):
@@ -72,12 +73,16 @@ def check(table):
             raise SystemExit(f"ring r^2 = {radius_sq} has {len(angles)} points")
         if any(QUARTER - a != b for a, b in zip(angles, reversed(angles))):
             raise SystemExit(f"ring r^2 = {radius_sq} is not symmetric about 45 degrees")
-        points, bounds = padded(angles)
-        # nearest point by boundary count must equal the smallest distance over all points
+        low = sum(1 for a in angles if a <= FOLD)
+        if not 1 <= low <= FOLD_POINTS:
+            raise SystemExit(f"ring r^2 = {radius_sq} has {low} points at or below the fold")
+        points, bound = folded(angles)
+        # the folded angle against the boundary must give the smallest distance over all points
         for phi in range(QUARTER):
-            pick = points[sum(1 for bound in bounds if phi > bound)]
-            if abs(phi - pick) != min(abs(phi - a) for a in angles):
-                raise SystemExit(f"ring r^2 = {radius_sq}: boundary select fails at {phi}")
+            fold = min(phi, QUARTER - phi)
+            pick = points[1] if fold > bound else points[0]
+            if abs(fold - pick) != min(abs(phi - a) for a in angles):
+                raise SystemExit(f"ring r^2 = {radius_sq}: folded select fails at {phi}")
 
 
 def array_lines(name, element, dims, rows, comments):
@@ -103,12 +108,12 @@ def nested_lines(name, element, dims, rows, comments):
 
 
 def render(table, maps):
-    width = f"{ANGLE_W}'d"
+    width = f"{FOLD_W}'d"
     point_rows, bound_rows, labels = [], [], []
     for g, (radius_sq, angles) in enumerate(table):
-        points, bounds = padded(angles)
+        points, bound = folded(angles)
         point_rows.append([f"{width}{v}" for v in points])
-        bound_rows.append([f"{width}{v}" for v in bounds])
+        bound_rows.append(f"{width}{bound}")
         labels.append(f"g {g}, r^2 {radius_sq}")
     map_rows, map_labels = [], []
     for name, row in maps:
@@ -122,16 +127,19 @@ def render(table, maps):
         "",
         "  import nc_pkg::*;",
         "",
-        f"  localparam int RING_POINTS = {RING_POINTS};",
-        "  localparam int RING_BOUNDS = RING_POINTS - 1;",
+        f"  localparam int FOLD_POINTS = {FOLD_POINTS};",
+        f"  localparam int FOLD_W = {FOLD_W};",
         "",
-        "  // point angles of each 256-QAM ring in the first quadrant, ascending, last one repeated",
+        f"  // point angles of each 256-QAM ring at or below {FOLD}, ascending, the last one repeated",
     ]
-    lines += array_lines("RING_POINT", "QUAD_ANGLE_W", "[NUM_RINGS][RING_POINTS]",
+    lines += array_lines("RING_FOLD_POINT", "FOLD_W", "[NUM_RINGS][FOLD_POINTS]",
                          point_rows, labels)
-    lines += ["", "  // boundaries between neighbouring points, 1023 where unused"]
-    lines += array_lines("RING_BOUND", "QUAD_ANGLE_W", "[NUM_RINGS][RING_BOUNDS]",
-                         bound_rows, labels)
+    lines += ["", "  // a folded angle above the boundary is nearer the second point"]
+    lines += [f"  localparam logic [FOLD_W-1:0] RING_FOLD_BOUND[NUM_RINGS] = '{{"]
+    for k, (value, label) in enumerate(zip(bound_rows, labels)):
+        comma = "," if k < len(bound_rows) - 1 else ""
+        lines.append(f"      {value}{comma}  // {label}")
+    lines.append("  };")
     lines += ["", "  // geometry of ring r of each format, indexed by format code"]
     lines += nested_lines("RING_GEOMETRY", "RING_W", "[4][NUM_RINGS]", map_rows, map_labels)
     lines += ["", "endpackage"]

@@ -3,3 +3,7 @@
 // Packages hold the widths and constants of several units, and a build of
 // one unit or of 8 lanes reads only some of them.
 lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
+
+// The tag check of nc_metric looks back over all twelve stages, which costs
+// little because the tag is eleven bits wide.
+lint_off -rule TICKCOUNT -file "*/nc_metric.sv"

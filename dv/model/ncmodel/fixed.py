@@ -6,6 +6,7 @@ from .config import (
     CAND_SPAN,
     GEOMETRY_ANGLES,
     LEVELS,
+    METRIC_W,
     NCO_W,
     PHASES,
     PWL_SEGS,
@@ -22,6 +23,10 @@ CORDIC_ATAN = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5)
 MAG_MAX = 1023
 METRIC_MAX = 4095
 WEIGHT_MAX = 16383
+ROOT_IDX_W = 6
+ROOT_FRAC = 3
+A_FRAC = 0
+DT_DROP = 1
 NCO_MOD = 1 << NCO_W
 
 # point angles padded to four per geometry by repeating the first
@@ -153,24 +158,66 @@ def angle_distance(theta, geometry):
     return np.abs(phi[..., :, None] - points[..., None, :]).min(axis=-1)
 
 
-def metric(mag, angle, cfg, cand_span=CAND_SPAN):
+def root_table(root_idx_w=ROOT_IDX_W, root_frac=ROOT_FRAC):
+    """ROOT[i] = floor(2^root_frac * sqrt(i) + 1/2), exactly."""
+    scaled = [(i << (2 * root_frac)) for i in range(1 << root_idx_w)]
+    return np.array([(math.isqrt(4 * n) + 1) >> 1 for n in scaled], dtype=np.int64)
+
+
+def bitlen(value):
+    value = np.asarray(value, dtype=np.int64)
+    length = np.zeros(value.shape, dtype=np.int64)
+    for bit in range(63):
+        length += value >= (1 << bit)
+    return length
+
+
+def weight_root(w, metric_shift, root_idx_w=ROOT_IDX_W, root_frac=ROOT_FRAC,
+                a_frac=A_FRAC, dt_drop=DT_DROP):
+    """Table root of the weight and the shift sa that scales root*dtheta to a."""
+    w = np.asarray(w, dtype=np.int64)
+    v = w << (metric_shift % 2)
+    h = (metric_shift + 1) >> 1
+    e = np.where(v < (1 << root_idx_w), 0, (bitlen(v) - root_idx_w + 1) >> 1)
+    root = root_table(root_idx_w, root_frac)[v >> (2 * e)]
+    sa = root_frac + 6 + h - e - a_frac - dt_drop
+    if np.any(sa < 0):
+        raise ValueError("these widths give a negative shift sa")
+    return root, sa
+
+
+def a_limit(metric_w=METRIC_W, a_frac=A_FRAC):
+    """Clamp of a, whose square reaches the saturated metric."""
+    # rounded up for an odd width, where 2^(5 + a_frac) would stop at 1024
+    return 1 << ((metric_w + 1) // 2 + a_frac)
+
+
+def metric(mag, angle, cfg, cand_span=CAND_SPAN, root_idx_w=ROOT_IDX_W,
+           root_frac=ROOT_FRAC, a_frac=A_FRAC, dt_drop=DT_DROP, metric_w=METRIC_W):
     """Metrics of the 32 test phases, shape (..., PHASES)."""
     mag = np.asarray(mag, dtype=np.int64)
     angle = np.asarray(angle, dtype=np.int64)
+    metric_max = (1 << metric_w) - 1
+    a_max = a_limit(metric_w, a_frac)
     rings = RING_COUNT[cfg.fmt]
     radius = np.array(cfg.radius, dtype=np.int64)
     ring = ring_select(mag, cfg)
-    best = np.full(mag.shape + (PHASES,), METRIC_MAX, dtype=np.int64)
+    best = np.full(mag.shape + (PHASES,), metric_max, dtype=np.int64)
     for offset in range(-cand_span, cand_span + 1):
         cand = ring + offset
         valid = (cand >= 0) & (cand < rings)
         cand = np.clip(cand, 0, rings - 1)
         x_rad = radius[cand]
-        radial = (mag - x_rad) ** 2
+
+        # per candidate
+        radial = np.minimum((mag - x_rad) ** 2 >> cfg.metric_shift, metric_max)
         w = weight(x_rad * mag, cfg)
-        dtheta = angle_distance(angle, GEOMETRY_MAP[cfg.fmt][cand])
-        value = (radial[..., None] + ((w[..., None] * dtheta * dtheta) >> 12)) >> cfg.metric_shift
-        value = np.minimum(value, METRIC_MAX)
+        root, sa = weight_root(w, cfg.metric_shift, root_idx_w, root_frac, a_frac, dt_drop)
+
+        # per cell
+        dtheta = angle_distance(angle, GEOMETRY_MAP[cfg.fmt][cand]) >> dt_drop
+        a = np.minimum((root[..., None] * dtheta) >> sa[..., None], a_max)
+        value = np.minimum(radial[..., None] + ((a * a) >> (2 * a_frac)), metric_max)
         best = np.where(valid[..., None], np.minimum(best, value), best)
     return best
 
@@ -190,7 +237,7 @@ def segment_bounds(first, lanes):
     return seg_lo, seg_hi
 
 
-def window_decide(metric_flat, win_n_sym, seg_lo, seg_hi, k_lo, k_hi):
+def window_decide(metric_flat, win_n_sym, seg_lo, seg_hi, k_lo, k_hi, sum_drop=0):
     """Phase decisions of symbols k_lo .. k_hi-1 of a flat metric stream."""
     if k_hi <= k_lo:
         return np.zeros(0, dtype=np.int64)
@@ -202,7 +249,7 @@ def window_decide(metric_flat, win_n_sym, seg_lo, seg_hi, k_lo, k_hi):
     k = np.arange(k_lo, k_hi)
     lo = np.maximum(k - win_n_sym[k_lo:k_hi], seg_lo[k_lo:k_hi])
     hi = np.minimum(np.minimum(k + win_n_sym[k_lo:k_hi], seg_hi[k_lo:k_hi]), n_sym - 1)
-    sums = prefix[hi - base + 1] - prefix[lo - base]
+    sums = (prefix[hi - base + 1] - prefix[lo - base]) >> sum_drop
     return np.argmin(sums, axis=1)
 
 
@@ -354,12 +401,14 @@ def _runs(keys, lo, hi):
             start = t
 
 
-def run_pol(sym_i, sym_q, beat_cfgs, lanes, cand_span=CAND_SPAN, keep_metric=True):
+def run_pol(sym_i, sym_q, beat_cfgs, lanes, cand_span=CAND_SPAN, keep_metric=True,
+            sum_drop=0, **widths):
     """Bit-exact chain of one polarization by beat index.
 
     beat_cfgs[t] = (Config, epoch, first) for every beat, or one Config for
     the whole stream. The last hold_beats(lanes) beats are kept inside the
     block and never output; n_out gives the count of beats that leave.
+    widths and sum_drop override the metric's word lengths for sweeps.
     """
     sym_i = np.asarray(sym_i, dtype=np.int64).reshape(-1, lanes)
     sym_q = np.asarray(sym_q, dtype=np.int64).reshape(-1, lanes)
@@ -403,7 +452,7 @@ def run_pol(sym_i, sym_q, beat_cfgs, lanes, cand_span=CAND_SPAN, keep_metric=Tru
         nco[t0:t1] = nco_angle(ph[t0:t1], freq[t0:t1], lanes)
         derot[t0:t1] = derotate_angle(angle[t0:t1], nco[t0:t1])
         for lo, hi in _runs(keys, t0, t1):
-            value = metric(mag[lo:hi], derot[lo:hi], cfgs[lo], cand_span)
+            value = metric(mag[lo:hi], derot[lo:hi], cfgs[lo], cand_span, **widths)
             metric_flat[lo * lanes : hi * lanes] = value.reshape(-1, PHASES)
 
         # beats whose later window beats have all arrived
@@ -411,7 +460,7 @@ def run_pol(sym_i, sym_q, beat_cfgs, lanes, cand_span=CAND_SPAN, keep_metric=Tru
         if done > decided:
             decision = window_decide(
                 metric_flat[: t1 * lanes], win_n_sym, seg_lo, seg_hi,
-                decided * lanes, done * lanes,
+                decided * lanes, done * lanes, sum_drop,
             )
             pidx[decided * lanes : done * lanes] = decision
             u, e, ev, sl, state = unwrap(

@@ -15,8 +15,8 @@ def test_package_constants():
                  "DEC_W", "EPOCH_W", "NUM_RINGS", "PWL_SEGS", "CAND_SPAN", "LAT_FOT",
                  "LAT_METRIC", "LAT_WINDOW_CORE", "LAT_UNWRAP"):
         assert pkg[name] == getattr(c, name), name
-    assert c.d_loop(128) == 28
-    assert c.d_loop(8) == 29
+    assert c.d_loop(128) == 30
+    assert c.d_loop(8) == 31
     assert c.hold_beats(128) == 1
     assert c.hold_beats(8) == 2
 
@@ -126,6 +126,93 @@ def test_metric_zero_magnitude():
     cfg = Config.default()
     value = fixed.metric(np.array([0]), np.array([0]), cfg)
     assert np.all(value == (112 * 112) >> 4)
+
+
+def test_root_table():
+    table = fixed.root_table()
+    assert table.size == 1 << fixed.ROOT_IDX_W
+    exact = np.floor((1 << fixed.ROOT_FRAC) * np.sqrt(np.arange(table.size)) + 0.5)
+    assert np.array_equal(table, exact)
+    assert int(table.max()).bit_length() == 6
+
+
+def test_root_ranges():
+    w = np.arange(fixed.WEIGHT_MAX + 1)
+    dtheta_max = 512 >> fixed.DT_DROP
+    shifts, exponents = [], []
+    for shift in range(8):
+        root, sa = fixed.weight_root(w, shift)
+        shifts += [sa.min(), sa.max()]
+        v = w << (shift % 2)
+        exponents.append((fixed.bitlen(v) - fixed.ROOT_IDX_W + 1).clip(0).max() >> 1)
+        assert int(root.max()) * dtheta_max < 1 << 14
+    assert (min(shifts), max(shifts)) == (4, 12)
+    assert max(exponents) == 5
+
+
+def test_metric_hand_worked():
+    # ring 1 of 16-QAM at m = X = 250, so rad = 0 and the outer rings lose:
+    # w = (632*62500 + 32768) >> 16 = 603, e = 2, ROOT[37] = 49, sa = 8,
+    # dtheta 100 gives a = (49*50) >> 8 = 9 and 81,
+    # dtheta 68 gives a = (49*34) >> 8 = 6 and 36
+    cfg = Config.default()
+    value = fixed.metric(np.array([250]), np.array([310]), cfg)
+    assert value[0, 0] == 81
+    assert value[0, 1] == 36
+
+
+def test_metric_saturates():
+    for width in (10, 11, 12):
+        for a_frac in (0, 1, 2, 3):
+            a_max = fixed.a_limit(width, a_frac)
+            assert (a_max * a_max) >> (2 * a_frac) >= (1 << width) - 1
+    # a far ring with the widest angle hits A_MAX
+    cfg = Config.for_format("qam256", 12)
+    value = fixed.metric(np.array([1023]), np.array([0]), cfg)
+    assert value.max() == fixed.METRIC_MAX
+    narrow = cfg.copy()
+    narrow.metric_shift += 2
+    assert fixed.metric(np.array([1023]), np.array([0]), narrow, metric_w=10).max() == 1023
+
+
+def test_metric_follows_direct_form():
+    # the root form against rad + w*dtheta^2, both shifted by metric_shift:
+    # the table root is within 5 % of sqrt(v), a is floored to 1/2 and dtheta
+    # to 2 counts, one of which is at most 0.7 in units of a
+    rng = np.random.default_rng(4)
+    for fmt, d in (("qam16", 48), ("qam64", 24), ("qam256", 12)):
+        cfg = Config.for_format(fmt, d)
+        mag = rng.integers(0, 1024, 4000)
+        ang = rng.integers(0, 4096, 4000)
+        rings = c.RING_COUNT[cfg.fmt]
+        ring = fixed.ring_select(mag, cfg)
+        direct = np.full(mag.shape + (c.PHASES,), fixed.METRIC_MAX)
+        for offset in range(-c.CAND_SPAN, c.CAND_SPAN + 1):
+            cand = ring + offset
+            valid = (cand >= 0) & (cand < rings)
+            cand = np.clip(cand, 0, rings - 1)
+            x_rad = np.array(cfg.radius)[cand]
+            w = fixed.weight(x_rad * mag, cfg)
+            dtheta = fixed.angle_distance(ang, fixed.GEOMETRY_MAP[cfg.fmt][cand])
+            full = ((mag - x_rad) ** 2)[..., None] + ((w[..., None] * dtheta**2) >> 12)
+            value = np.minimum(full >> cfg.metric_shift, fixed.METRIC_MAX)
+            direct = np.where(valid[..., None], np.minimum(direct, value), direct)
+        rooted = fixed.metric(mag, ang, cfg)
+        bound = 0.1 * direct + 2.5 * np.sqrt(direct) + 4
+        assert np.all(np.abs(rooted - direct) <= bound)
+
+
+def test_sum_drop():
+    metrics = np.full((1, 8, 32), 9, dtype=np.int64)
+    metrics[0, :, 4] = 7
+    metrics[0, :, 6] = 6
+    pidx = fixed.window(metrics, [0], [1])
+    assert np.all(pidx == 6)
+    # 7 >> 1 ties 6 >> 1, and the lower index wins
+    flat = metrics.reshape(8, 32)
+    seg_lo, seg_hi = fixed.segment_bounds([1], 8)
+    pidx = fixed.window_decide(flat, np.zeros(8, dtype=np.int64), seg_lo, seg_hi, 0, 8, 1)
+    assert np.all(pidx == 4)
 
 
 def test_metric_stale_thresholds():
