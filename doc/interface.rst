@@ -50,8 +50,8 @@ outputs are registered. The input has no ready signal, and the outputs have no
 backpressure.
 
 A beat is sampled when its valid is high at a rising clock edge. At 100% valid
-a beat leaves ``LATENCY`` cycles after it is sampled, 42 cycles at 128 lanes
-and 43 at 8 lanes. With gaps in the input the latency grows as the
+a beat leaves ``LATENCY`` cycles after it is sampled, 44 cycles at 128 lanes
+and 45 at 8 lanes. With gaps in the input the latency grows as the
 specification describes under "Latency and flow". The two polarizations are
 independent, and a cycle in which only one valid is high is legal.
 
@@ -72,7 +72,9 @@ The port is an APB4 slave with zero wait states. ``o_pready`` is low during
 reset and in the first cycle after it, and high at all other times. A transfer
 whose setup phase is in the first cycle after reset therefore completes in the
 next cycle without a wait state. A transfer that is in progress when reset is
-asserted is abandoned and has no effect.
+asserted has no effect. It is abandoned, except that an access phase in the
+cycle in which ``i_rst_n`` first goes low still completes, as described under
+Reset.
 
 Writes take effect at the end of the access cycle. A read returns the value
 that the register held in the setup cycle of the transfer. Unused bits read as
@@ -178,7 +180,7 @@ register       bits   field         meaning
 CFG            1:0    FORMAT        0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM
 CFG            4      METRIC        0 Euclidean, 1 pMAP
 CFG            11:8   WIN_N         window half-length ``N``, 0 to 15
-CFG            18:16  METRIC_SHIFT  right shift of the cell metric
+CFG            18:16  METRIC_SHIFT  scale of the metric, a right shift of its radial and angular terms
 CFG            28:24  SLIP_THR      slip threshold in test-phase steps
 SLICER         9:0    LEVEL         slicer level spacing ``D``, input units
 FOT            0      EN            tracker enable
@@ -333,7 +335,10 @@ progress at a time, so two APB writes never meet in one cycle.
    * - two staging writes to one register
      - the later write wins, byte by byte as the strobes select
    * - reset during an APB transfer
-     - the transfer is abandoned and has no effect
+     - the transfer has no effect, and is abandoned unless its access phase
+       is in the cycle in which ``i_rst_n`` first goes low (see Reset)
+   * - reset and a commit in any state
+     - the commit is discarded as described under Reset
 
 Reset
 -----
@@ -344,3 +349,17 @@ banks, and sets COMMIT_TARGET, the active bank and the epoch to 0. Input beats
 are ignored during reset. The first beat sampled after reset has index 0 and
 carries the first-beat flag, and the first APB transfer after reset is served
 normally.
+
+Reset discards a commit in every state: accepted with its ``COMMIT_LEAD``
+cycles not yet passed, pending or draining. Its beats in flight are dropped
+with the rest of the pipeline, and a pending commit never switches after
+reset, even when the new beat counts reach its ``S``. Beats after reset carry
+bank 0 and epoch 0 up to the switch beat of the next accepted commit, which
+loads bank 1 under epoch 1. The block is not busy after reset, so a commit
+request set up in the first cycle after reset is accepted unless it is late.
+
+The cycle in which ``i_rst_n`` first goes low still shows the registered
+``o_pready``, so an access whose access phase falls in that cycle completes
+with the ``o_pslverr`` and read data of a normal access. Its write would take
+effect at the same edge as the reset, and reset takes precedence. A commit
+request accepted in that cycle therefore loads no bank and starts no epoch.

@@ -135,12 +135,36 @@ class CommitModel:
         self.clear_edges = [-1]
         self.errors_cleared = []
         self.segment_index = {pol: len(self.env.pols[pol].segments) - 1 for pol in POLS}
+        self.reset_edges = self.env.reset_edges
         self.finished = False
 
     def after_reset(self):
-        """Settle the run cut by a reset and start the next one from the reset state."""
+        """Settle the run cut by a reset and start the next one from the reset state.
+
+        Returns the commits that the reset discarded.
+        """
+        first_edge = self.env.release_edge - (self.env.reset_edges - self.reset_edges)
+        discarded = self.discard(first_edge)
         self.finish()
         self.restart()
+        return discarded
+
+    def discard(self, reset_edge):
+        """Drop the commits that a reset first sampled at this edge leaves without effect.
+
+        Reset wins over a commit accepted at the same edge, and clears an
+        immediate commit before the cycle whose beat counts would fix its S.
+        """
+        kept = [self.epochs[0]]
+        dropped = []
+        for epoch in self.epochs[1:]:
+            unfixed = epoch.immediate and epoch.accept_edge + COMMIT_LEAD - 1 >= reset_edge
+            if epoch.accept_edge >= reset_edge or unfixed:
+                dropped.append(epoch)
+            else:
+                kept.append(epoch)
+        self.epochs = kept
+        return dropped
 
     # harness views
 

@@ -133,8 +133,6 @@ async def test_control_stress(dut):
             word = int(rng.integers(0, 1 << 32))
             await bus.write(regs.offset("COMMIT_TARGET"), word, strb=int(rng.integers(0, 16)))
         elif choice < 0.92:
-            # the commit model fixes beat S of an immediate commit only once its lead has passed
-            await env.wait_cycles(COMMIT_LEAD + 2)
             await env.reset(int(rng.integers(1, 4)))
             model.after_reset()
         else:
