@@ -239,6 +239,21 @@ def faults(line, reset_values):
 
 
 
+def check_lines(lines):
+    """Numbers of the lines of assertions and elaboration checks that run over several lines."""
+    found, start = set(), None
+    for number, line in enumerate(lines, start=1):
+        code = line.split("//")[0].strip()
+        if start is None and re.match(r"(if\s*\(|(assert|assume|cover)\b)", code):
+            start = number
+        if start is not None and (code.endswith(";") or re.search(r"\bbegin\b", code)):
+            statement = " ".join(lines[start - 1:number])
+            if re.search(r"\b(assert|assume|cover)\b|begin\s*:\s*g_check", statement):
+                found.update(range(start, number + 1))
+            start = None
+    return found
+
+
 def mutable_lines(text):
     """Line numbers and texts of a file that are logic, with their fault lists."""
     lines = text.splitlines()
@@ -248,6 +263,7 @@ def mutable_lines(text):
         if value in ("'0", "'1", "TAG_IDLE") or re.fullmatch(r"\d+'[bdh]\w+", value):
             reset_values.setdefault(match.group(1), value)
 
+    checks = check_lines(lines)
     skip_depth = 0
     in_header = False
     in_property = False
@@ -282,7 +298,7 @@ def mutable_lines(text):
         following = lines[number].strip() if number < len(lines) else ""
         if "_check" in code or (following.startswith("begin : g_") and "check" in following):
             continue
-        if re.match(r"^\w+\s*:\s*$", code) or code.startswith(("a_", "p_")):
+        if re.match(r"^\w+\s*:\s*$", code) or code.startswith(("a_", "p_")) or number in checks:
             continue
         options = faults(line, reset_values)
         if options:
@@ -335,11 +351,15 @@ def main():
     args = parser.parse_args()
 
     rows, comments = read_table()
-    covered = set()
+    # A line counts as drawn over when its text was in the file at a draw that covered the file.
+    # Lines that a rewrite brings in have had no draw yet, so they are drawn like a new file.
+    drawn = {}
     for line in comments:
-        match = re.match(r"#\s*draw \d+ .*?files: (.*)$", line)
+        match = re.match(r"#\s*draw \d+ at (\w+),.*?files: (.*)$", line)
         if match:
-            covered.update(match.group(1).split())
+            for path in match.group(2).split():
+                text = git("show", f"{match.group(1)}:{path}")
+                drawn.setdefault(path, set()).update(code.strip() for code in text.splitlines())
 
     committed = [p for p in git("ls-tree", "-r", "--name-only", args.rev, "rtl/").split()
                  if re.fullmatch(r"rtl/[^/]+\.sv", p)]
@@ -348,11 +368,13 @@ def main():
     tree_text = {p: committed_text.get(p) or (REPO / p).read_text() for p in tree}
 
     def eligible(path, text):
-        return [] if is_excluded_file(text) else mutable_lines(text)
+        if is_excluded_file(text):
+            return []
+        return [e for e in mutable_lines(text) if e[1].strip() not in drawn.get(path, ())]
 
-    undrawn = {p: eligible(p, t) for p, t in tree_text.items() if p not in covered}
-    new_files = [p for p in committed if p not in covered and not is_excluded_file(committed_text[p])]
-    skipped = [p for p in committed if p not in covered and is_excluded_file(committed_text[p])]
+    undrawn = {p: eligible(p, t) for p, t in tree_text.items()}
+    new_files = [p for p in committed if eligible(p, committed_text[p])]
+    skipped = [p for p in committed if p not in drawn and is_excluded_file(committed_text[p])]
     if not new_files:
         print("draw: no committed RTL file is left to draw from")
         return 0
@@ -379,7 +401,10 @@ def main():
         "data": shuf(pools["data"], data_quota, 8192),
     }
 
-    next_id = 1 + max((int(r["id"][1:]) for r in rows), default=0)
+    # ids of rows that left the table are named in its comments and are not given out again
+    used = [int(r["id"][1:]) for r in rows]
+    used += [int(n) for c in comments for n in re.findall(r"\bm(\d+)\b", c)]
+    next_id = 1 + max(used, default=0)
     new_rows = []
     for kind in ("control", "data"):
         for item in picked[kind]:
