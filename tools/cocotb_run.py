@@ -10,14 +10,17 @@ event-driven mode stays available as event.
 import argparse
 import ast
 import configparser
+import fcntl
+import hashlib
+import json
 import os
 import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ET
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent
@@ -179,43 +182,117 @@ def run_poppy(run, build_dir, results_xml, log):
     return process.returncode
 
 
-def run_verilator(run, build_dir, results_xml, log, compiled_poppy=False):
-    from cocotb_tools.runner import get_runner
+# Verilator's hot C++ at -O1, which compiles in less time than its default -Os and runs
+# as fast. -O0 compiles faster still but runs three times slower.
+VERILATOR_OPT_FAST = "-O1"
 
-    build_args = ["--assert", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
-    build_args += ["--x-assign", "unique", "--x-initial", "unique"]
+BUILD_ARGS = ["--assert", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+              "--x-assign", "unique", "--x-initial", "unique"]
+
+
+def model_command(run, model_dir):
+    # the same command as cocotb's own Verilator runner, with the build folder left to the caller
+    import cocotb_tools.config
+
+    libs = cocotb_tools.config.libs_dir
+    harness = cocotb_tools.config.share_dir / "lib" / "verilator" / "verilator.cpp"
+    tool = ["verilator"] if run["sim"] == "verilator" else ["poppy", "verilate"]
+    command = tool + ["-cc", "--exe", "-Mdir", str(model_dir), "--top-module", run["toplevel"],
+                      "--vpi", "--public-flat-rw", "--prefix", "Vtop", "-o", run["toplevel"],
+                      "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator"]
+    command += BUILD_ARGS
     if run["coverage"]:
-        build_args += ["--coverage-line", "--coverage-user"]
+        command += ["--coverage-line", "--coverage-user"]
+    command += ["--timescale", "1ns/1ps"]
+    command += [f"-D{k}={v}" for k, v in run["defines"].items()]
+    command += [f"-I{d}" for d in run["includes"]]
+    command += [f"-G{k}={v}" for k, v in run["parameters"].items()]
+    return command + [str(harness)] + run["sources"]
+
+
+TOOL_VERSIONS = {}
+
+
+def tool_version(sim):
+    if sim not in TOOL_VERSIONS:
+        tool = "verilator" if sim == "verilator" else "poppy"
+        try:
+            process = subprocess.run([tool, "--version"], capture_output=True, text=True)
+            TOOL_VERSIONS[sim] = process.stdout.strip()
+        except FileNotFoundError:
+            TOOL_VERSIONS[sim] = f"no {tool}"
+    return TOOL_VERSIONS[sim]
+
+
+def model_key(run):
+    """Name and hash of a compiled model: the build commands, the tool and every input file."""
+    digest = hashlib.sha256()
+    digest.update(json.dumps(model_command(run, "MODEL")).encode())
+    digest.update(tool_version(run["sim"]).encode())
+    if run["sim"] == "verilator":
+        digest.update(VERILATOR_OPT_FAST.encode())
+    inputs = list(run["sources"])
+    for folder in run["includes"]:
+        inputs += sorted(str(f) for f in Path(folder).rglob("*") if f.is_file())
+    for name in inputs:
+        digest.update(name.encode())
+        digest.update(Path(name).read_bytes() if Path(name).exists() else b"missing")
+    return f"{run['toplevel']}-{digest.hexdigest()[:16]}"
+
+
+def build_model(run, models, jobs, timeout):
+    """Build the model of a run once, or reuse the one in the models folder.
+
+    Other processes may share the folder (coverage starts one runner per run),
+    so a build holds a lock on its model's name. Returns (folder, note, seconds, built).
+    """
+    key = run["model"]
+    models.mkdir(parents=True, exist_ok=True)
+    model_dir = models / key
+    executable = model_dir / run["toplevel"]
+    stamp = model_dir / "model.key"
+    start = time.monotonic()
+    with open(models / f"{key}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if stamp.exists() and stamp.read_text() == key and executable.exists():
+            return model_dir, "", time.monotonic() - start, False
+        shutil.rmtree(model_dir, ignore_errors=True)
+        model_dir.mkdir(parents=True)
+        log = model_dir / "build.log"
+
+        # make of a make -j recipe would otherwise join its job server
+        env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+        make = ["make", "-j", str(jobs), "-C", str(model_dir), "-f", "Vtop.mk", "VM_TRACE=0"]
+        if run["sim"] == "verilator":
+            make.append(f"OPT_FAST={VERILATOR_OPT_FAST}")
+        with open(log, "w") as handle:
+            for command in (model_command(run, model_dir), make):
+                handle.write(shlex.join(command) + "\n")
+                handle.flush()
+                try:
+                    process = subprocess.run(command, cwd=model_dir, env=env, stdout=handle,
+                                             stderr=subprocess.STDOUT, timeout=timeout)
+                except subprocess.TimeoutExpired:
+                    return model_dir, f"build timed out after {timeout:.0f} s, see {log}", (
+                        time.monotonic() - start), True
+                except FileNotFoundError as error:
+                    return model_dir, f"build failed: {error}", time.monotonic() - start, True
+                if process.returncode != 0:
+                    return model_dir, f"build failed, see {log}", time.monotonic() - start, True
+        if not executable.exists():
+            return model_dir, f"build wrote no {executable.name}, see {log}", (
+                time.monotonic() - start), True
+        stamp.write_text(key)
+    return model_dir, "", time.monotonic() - start, True
+
+
+def run_model(run, model_dir, build_dir, results_xml, log):
     plusargs = [f"+{p}" for p in run["plusargs"]]
     plusargs += [f"+verilator+seed+{run['seed']}"]
     plusargs += ["+verilator+rand+reset+2" if run["random_init"] else "+verilator+rand+reset+0"]
-    runner = get_runner("verilator")
-    if compiled_poppy:
-        # the runner looks the executable up again at build time
-        shim = str(Path(__file__).resolve().parent / "poppy_verilate.sh")
-        runner._simulator_in_path_build_only = lambda: setattr(runner, "executable", shim)
-    sim_dir = build_dir / "sim_build"
-    try:
-        runner.build(
-            sources=run["sources"],
-            includes=run["includes"],
-            defines=run["defines"],
-            parameters=run["parameters"],
-            build_args=build_args,
-            hdl_toplevel=run["toplevel"],
-            build_dir=sim_dir,
-            timescale=("1ns", "1ps"),
-            always=True,
-            log_file=log.with_suffix(".build.log"),
-        )
-    except (subprocess.CalledProcessError, SystemExit, RuntimeError) as error:
-        with open(log, "w") as handle:
-            handle.write(f"build failed, see {log.with_suffix('.build.log')}\n{error}\n")
-        return 1
-
     env = cocotb_env(run, build_dir, results_xml)
     env.setdefault("COCOTB_TRUST_INERTIAL_WRITES", "1")
-    command = [str(sim_dir / run["toplevel"])] + plusargs
+    command = [str(model_dir / run["toplevel"])] + plusargs
     with open(log, "w") as handle:
         handle.write(shlex.join(command) + "\n")
         handle.flush()
@@ -230,7 +307,7 @@ def run_verilator(run, build_dir, results_xml, log, compiled_poppy=False):
     return process.returncode
 
 
-def execute(run, build_dir):
+def execute(run, build_dir, model=None):
     build_dir = Path(build_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
     results_xml = build_dir / "results.xml"
@@ -245,15 +322,17 @@ def execute(run, build_dir):
         return 0, 1, [f"missing source {s}" for s in missing], 0.0
     if run["sim"] != "event":
         (build_dir / "coverage.dat").unlink(missing_ok=True)
+        model_dir, note, _, _ = model or (None, "no model was built", 0.0, False)
+        if note:
+            log.write_text(note + "\n")
+            return 0, max(1, len(expected_tests(module_file))), [note], 0.0
 
     start = time.monotonic()
     try:
-        if run["sim"] == "verilator":
-            returncode = run_verilator(run, build_dir, results_xml, log)
-        elif run["sim"] == "compiled":
-            returncode = run_verilator(run, build_dir, results_xml, log, compiled_poppy=True)
-        else:
+        if run["sim"] == "event":
             returncode = run_poppy(run, build_dir, results_xml, log)
+        else:
+            returncode = run_model(run, model_dir, build_dir, results_xml, log)
     except subprocess.TimeoutExpired:
         return 0, 1, [f"{run['name']} timed out after {run['timeout']} s"], time.monotonic() - start
     except FileNotFoundError as error:
@@ -389,6 +468,52 @@ def report(name, sim, result, log):
     print("\n".join(lines), flush=True)
 
 
+def schedule(tasks, workers):
+    """Run (function, argument, index of the task it waits for) on a few threads.
+
+    A free thread takes the first task in the list whose predecessor has ended,
+    so that the list order decides and no thread waits while another task could run.
+    """
+    condition = threading.Condition()
+    started = [False] * len(tasks)
+    ended = [False] * len(tasks)
+    results = [None] * len(tasks)
+
+    def take():
+        for index, (_, _, after) in enumerate(tasks):
+            if not started[index] and (after is None or ended[after]):
+                started[index] = True
+                return index
+        return None
+
+    def worker():
+        while True:
+            with condition:
+                index = take()
+                while index is None:
+                    if all(started):
+                        return
+                    condition.wait()
+                    index = take()
+            function, argument, _ = tasks[index]
+            try:
+                results[index] = function(argument)
+            except Exception as error:  # a crash counts as a failure, never as nothing
+                print(f"FAIL internal error: {error!r}", flush=True)
+                results[index] = (0, 1, [repr(error)], 0.0)
+            finally:
+                with condition:
+                    ended[index] = True
+                    condition.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(max(1, workers))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    return results
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--ini", help="runs.ini of a test folder: run every section")
@@ -413,6 +538,10 @@ def main():
     parser.add_argument("--sim", choices=("compiled", "event", "verilator"), default="compiled")
     parser.add_argument("--coverage", action="store_true", help="Verilator line and branch coverage")
     parser.add_argument("--build", required=True, help="build folder")
+    parser.add_argument("--models", default=os.environ.get("SIM_MODELS"),
+                        help="folder of the compiled models (default $SIM_MODELS, else BUILD/models)")
+    parser.add_argument("--build-jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="compile jobs of one model build (default: the usable cores)")
     args = parser.parse_args()
     if args.coverage and args.sim != "verilator":
         parser.error("--coverage needs --sim verilator")
@@ -456,23 +585,52 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    models = Path(args.models or Path(args.build) / "models").resolve()
+    built = {}
+
+    def build(run):
+        result = build_model(run, models, args.build_jobs, DEFAULT_TIMEOUT)
+        model_dir, note, seconds, fresh = result
+        built[model_dir.name] = result
+        words = " ".join(f"{k}={v}" for k, v in run["defines"].items())
+        action = "built" if fresh else "reused"
+        state = f"FAIL {note}" if note else f"{action} in {seconds:.1f} s"
+        print(f"model {run['toplevel']} ({run['sim']}{', ' + words if words else ''}): {state}",
+              flush=True)
+        return None
+
     def work(job):
         name, run, build_dir, note = job
         if run is None:
             result = (0, 1, [note], 0.0)
             report(name, args.sim, result, None)
             return result
-        result = execute(run, build_dir)
+        result = execute(run, build_dir, built.get(run.get("model")))
         report(name, run["sim"], result, Path(build_dir).resolve() / "sim.log")
         return result
 
-    results = []
-    if args.pytest:
+    def pytest():
         result = run_pytest(args.pytest, Path(args.build) / "model")
         report("model", "pytest", result, Path(args.build).resolve() / "model" / "pytest.log")
-        results.append(result)
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results += list(pool.map(work, jobs))
+        return result
+
+    # every model first, in the order of first use, then the runs in the listed order
+    tasks, builds = [], {}
+    for job in jobs:
+        run = job[1]
+        if run is None or run["sim"] == "event":
+            continue
+        run["model"] = model_key(run)
+        if run["model"] not in builds:
+            builds[run["model"]] = len(tasks)
+            tasks.append((build, run, None))
+    if args.pytest:
+        tasks.append((lambda _: pytest(), None, None))
+    for job in jobs:
+        run = job[1]
+        after = builds.get(run.get("model")) if run is not None else None
+        tasks.append((work, job, after))
+    results = [r for r in schedule(tasks, args.jobs) if r is not None]
     total_passed = sum(r[0] for r in results)
     total_failed = sum(r[1] for r in results)
     print(f"{total_passed} passed, {total_failed} failed")
