@@ -13,7 +13,7 @@ SYNTH_LANES ?= 128
 SYNTH_THREADS ?= $(JOBS)
 
 # The metric array does not fit in memory flat at 128 lanes, so its lanes and
-# cells are built once each and instantiated. Paths across their borders are
+# cells are kept as modules of their own. Paths across their borders are
 # timed only in a small enough unit, so a unit with kept modules is built
 # again at SYNTH_BORDER_LANES for them.
 SYNTH_KEEP_nc_metric = nc_metric_lane nc_metric_cell
@@ -37,7 +37,8 @@ SYNTH_LIBS = $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 VERILATOR_WAIVERS = rtl/lint/verilator.vlt
 SLANG_WAIVERS = rtl/lint/slang.f
 
-TEST_DIRS = $(sort $(wildcard dv/tests/unit/*/)) dv/tests/top
+# the long top-level runs first, the short unit runs fill the end
+TEST_DIRS = dv/tests/top $(sort $(wildcard dv/tests/unit/*/))
 MODEL_TESTS = dv/model/tests
 
 include tools/tools.mk
@@ -65,10 +66,21 @@ LINT_TARGETS = $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slan
 lint: $(LINT_TARGETS)
 	@echo "lint: $(words $(LINT_TARGETS)) passed"
 
+# The metric's lane and cell are linted once each, as blocks of their own, and
+# the full-size lint then takes a quarter of the time and under half the memory
+# of a flat one. Verilator needs --cc for that and writes C++, which is dropped.
+# Optimization stays off, because it deletes dead logic and any loop in it
+# before the loop could be reported.
+LINT_BLOCKS = nc_metric_lane nc_metric_cell
+
 lint-verilator-%:
 	@echo "verilator lint $(basename $*), $(subst .,,$(suffix $*)) lanes"
-	@verilator --lint-only -Wall --quiet --top-module $(basename $*) \
-	  -DNC_LANES=$(subst .,,$(suffix $*)) $(VERILATOR_WAIVERS) $(RTL_WORDS)
+	@rm -rf $(BUILD)/lint/$* && mkdir -p $(BUILD)/lint/$*
+	@{ echo '`verilator_config'; $(foreach block,$(LINT_BLOCKS),echo 'hier_block -module "$(block)"';) } \
+	  > $(BUILD)/lint/$*/blocks.vlt
+	@verilator --cc --hierarchical -O0 -Wall --quiet --Mdir $(BUILD)/lint/$* --top-module $(basename $*) \
+	  -DNC_LANES=$(subst .,,$(suffix $*)) $(VERILATOR_WAIVERS) $(BUILD)/lint/$*/blocks.vlt $(RTL_WORDS)
+	@rm -rf $(BUILD)/lint/$*
 
 lint-slang-%:
 	@echo "slang lint $(basename $*), $(subst .,,$(suffix $*)) lanes"

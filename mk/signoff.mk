@@ -5,9 +5,10 @@ COVERAGE_DIRS ?= $(TEST_DIRS)
 
 .PHONY: coverage formal mutants mutants-draw
 
+# runs alike share one compiled model, also across the runners' processes
 coverage:
 	@start=$$(date +%s); status=0; \
-	$(PYTHON) dv/coverage/run.py --build $(BUILD)/coverage --jobs $(SIGNOFF_JOBS) \
+	SIM_MODELS=$(abspath $(BUILD)/coverage/models) $(PYTHON) dv/coverage/run.py --build $(BUILD)/coverage --jobs $(SIGNOFF_JOBS) \
 	  $(COVERAGE_DIRS) || status=$$?; \
 	echo "coverage: $$(($$(date +%s) - start)) s"; exit $$status
 
@@ -18,7 +19,7 @@ formal:
 
 mutants:
 	@start=$$(date +%s); status=0; \
-	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(SIGNOFF_JOBS) || status=$$?; \
+	SIM_MODELS=$(abspath $(BUILD)/mutants/models) $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(SIGNOFF_JOBS) || status=$$?; \
 	echo "mutants: $$(($$(date +%s) - start)) s"; exit $$status
 
 # adds the share of newly committed RTL files to the table, never rewrites a row
