@@ -29,6 +29,17 @@ counts their failure action as a line that a passing run never reaches. Every
 other exclusion is a row of ``dv/coverage/exclusions.csv`` with its reason,
 and the report prints them all.
 
+The test plan (``testplan.rst``) names a cover point for each feature, corner
+case and error case. The points are ``cover property`` statements and the
+bins of one covergroup in ``dv/coverage/nc_cover.sv``, a module bound into
+``nc_top`` in the coverage builds only, so that no RTL file carries them. The
+report prints every point with its count. The target fails on a point that
+was never hit, on a point of the plan that the coverage data lacks, on a point
+in the data that the plan does not name and on a test named in the plan that
+does not exist. A point that no test can reach is listed with its reason in
+``dv/coverage/cover_waivers.csv``, and a waiver whose point is hit fails as
+stale.
+
 Formal proofs
 -------------
 
@@ -93,7 +104,8 @@ Mutants
 line, old and new text, class (control or data) and the test that should
 catch it. They are deliberate test bugs and never a fix. ``draw.py`` draws
 the lines with ``shuf`` and the committed ``random_source.bin`` from the
-committed RTL files that no earlier draw covered, and gives each draw its
+lines of committed RTL files that no earlier draw covered (a line counts as
+covered when its text was in the file at an earlier draw), and gives each draw its
 share of 30 mutants in proportion to the mutable lines of its files, half in
 control logic (valid, tag, bank, epoch, commit, counters, pointers and state)
 and half in datapath arithmetic. Packages and generated tables are not drawn
@@ -125,9 +137,9 @@ is picked from this fixed list of operators:
    * - ``stuck_at_reset``
      - a register takes its reset value on every clock
 
-The table only grows. ``make mutants-draw`` adds the share of RTL files
+The table only grows. ``make mutants-draw`` adds the share of RTL lines
 committed since the last draw, and a row leaves only if it no longer builds
-or its line is gone.
+or its line is gone. The id of a row that left is never given out again.
 
 ``dv/mutants/run.py`` copies the RTL into ``build/mutants/<id>/rtl``, writes
 the fault into the copy and runs the row's test module at 8 lanes with the

@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from the unit and top-level cocotb tests."""
+"""Line, branch and cover-point coverage of the RTL from the unit and top-level cocotb tests."""
 
 import argparse
 import configparser
 import csv
+import os
 import re
 import shlex
 import subprocess
@@ -18,6 +19,10 @@ REPO = HERE.parent.parent
 RUNNER = REPO / "tools" / "cocotb_run.py"
 FILELIST = REPO / "rtl" / "nc_top.f"
 EXCLUSIONS = HERE / "exclusions.csv"
+COVER_SOURCE = HERE / "nc_cover.sv"
+COVER_TOPLEVEL = "nc_top"
+COVER_WAIVERS = HERE / "cover_waivers.csv"
+TEST_PLAN = REPO / "doc" / "testplan.rst"
 GOAL = 90.0
 LANES_DEFINE = "NC_LANES=8"
 
@@ -40,21 +45,52 @@ def collect_runs(folders):
             if key in seen:
                 continue
             seen.add(key)
-            runs.append((folder, name, ""))
+            runs.append((folder, name, dict(section)))
     return runs
 
 
-def run_one(job, build, timeout):
-    folder, name, note = job
+def run_command(folder, name, section, work, build_jobs):
+    """The runner's command for one runs.ini section, with the cover points bound into nc_top."""
+    command = [sys.executable, str(RUNNER), "--module", section.get("module", name),
+               "--toplevel", section["toplevel"], "--test-dir", str(Path(folder).resolve()),
+               "--sim", "verilator", "--coverage", "--build", str(work),
+               "--build-jobs", str(build_jobs)]
+    for filelist in shlex.split(section.get("filelists", "")):
+        command += ["-f", filelist]
+    for source in shlex.split(section.get("sources", "")):
+        command += ["--source", source if (REPO / source).exists() else str(Path(folder) / source)]
+    if section["toplevel"] == COVER_TOPLEVEL:
+        command += ["--source", str(COVER_SOURCE)]
+    for include in shlex.split(section.get("includes", "")):
+        command += ["-I", include]
+    defines = [d for d in shlex.split(section.get("defines", "")) if not d.startswith("NC_LANES=")]
+    for define in defines + [LANES_DEFINE]:
+        command += ["-D", define]
+    for parameter in shlex.split(section.get("parameters", "")):
+        command += ["-G", parameter]
+    for plusarg in shlex.split(section.get("plusargs", "")):
+        command += ["--plusarg", plusarg]
+    if section.get("random_init"):
+        command += ["--random-init", section["random_init"]]
+    command += ["--seed", section.get("seed", "1"), "--timeout", section.get("timeout", "1800")]
+    env = dict(os.environ)
+    for item in shlex.split(section.get("env", "")):
+        key, _, value = item.partition("=")
+        env[key] = value
+    return command, env
+
+
+def run_one(job, build, timeout, build_jobs):
+    folder, name, section = job
     label = f"{Path(folder).name}/{name}"
     if name is None:
-        return label, False, note, 0.0, None
+        return label, False, section, 0.0, None
     work = build / "runs" / Path(folder).name / name
-    command = [sys.executable, str(RUNNER), "--ini", str(Path(folder) / "runs.ini"), "--only", name,
-               "-D", LANES_DEFINE, "--sim", "verilator", "--coverage", "--build", str(work.parent)]
+    command, env = run_command(folder, name, section, work, build_jobs)
     start = time.monotonic()
     try:
-        process = subprocess.run(command, cwd=REPO, capture_output=True, text=True, timeout=timeout)
+        process = subprocess.run(command, cwd=REPO, env=env, capture_output=True, text=True,
+                                 timeout=timeout)
         output = process.stdout + process.stderr
         passed = process.returncode == 0
     except subprocess.TimeoutExpired:
@@ -154,12 +190,15 @@ def report(points, build):
     for name in module_files():
         for number in sorted(assertion_lines(name)):
             exclusions[name].append((number, number, "all", ASSERTION_REASON))
+    rtl_files = set(module_files())
     lines_hit = defaultdict(lambda: defaultdict(bool))
     branches = defaultdict(dict)
     for (path, line, column, kind, comment, span), count in points.items():
         try:
             name = str(Path(path).resolve().relative_to(REPO))
         except ValueError:
+            continue
+        if name not in rtl_files:
             continue
         if kind == "line":
             for number in span_lines(span, line):
@@ -221,6 +260,115 @@ def report(points, build):
     return failures
 
 
+def read_cover_points(path):
+    """Cover point name -> count, for the cover properties and covergroup bins of the bind file."""
+    points = {}
+    for line in Path(path).read_text(errors="replace").splitlines():
+        if not line.startswith("C '"):
+            continue
+        key, count = line[3:].rsplit("' ", 1)
+        fields = {}
+        for item in key.split("\x01")[1:]:
+            name, _, value = item.partition("\x02")
+            fields[name] = value
+        if fields.get("t") not in ("user", "covergroup"):
+            continue
+        if Path(fields.get("f", "")).resolve() != COVER_SOURCE:
+            continue
+        name = fields["o"] if fields["t"] == "user" else fields["h"]
+        points[name] = points.get(name, 0) + int(count)
+    return points
+
+
+def plan_references():
+    """Cover point references and test names of the test plan, in the order they appear."""
+    text = TEST_PLAN.read_text()
+    covers = list(dict.fromkeys(re.findall(r"``(c_\w+|cg_\w+(?:\.\w+)*)``", text)))
+    tests = list(dict.fromkeys(re.findall(r"``(test_\w+\.test_\w+)``", text)))
+    return covers, tests
+
+
+def missing_tests(tests):
+    """Plan entries module.function whose test function does not exist under dv/."""
+    missing = []
+    for test in tests:
+        module, function = test.split(".")
+        files = list((REPO / "dv").rglob(f"{module}.py"))
+        pattern = re.compile(rf"^(async\s+)?def\s+{function}\s*\(", re.M)
+        if not any(pattern.search(f.read_text()) for f in files):
+            missing.append(test)
+    return missing
+
+
+def read_cover_waivers():
+    """Waived cover point -> reason, from cover_waivers.csv."""
+    waivers = {}
+    if not COVER_WAIVERS.exists():
+        return waivers
+    rows = [r for r in COVER_WAIVERS.read_text().splitlines() if r and not r.startswith("#")]
+    for row in csv.DictReader(rows):
+        if not row["reason"] or not row["reason"].strip():
+            raise SystemExit(f"{COVER_WAIVERS}: waiver of {row['point']} has no reason")
+        waivers[row["point"].strip()] = row["reason"].strip()
+    return waivers
+
+
+def report_covers(points, build):
+    """Every cover point of the plan with its count, failing on a missed, missing or unplanned point."""
+    failures = []
+    if not TEST_PLAN.exists():
+        return [f"{TEST_PLAN.relative_to(REPO)} is missing, so no cover point can be checked"]
+    references, tests = plan_references()
+    waivers = read_cover_waivers()
+    for test in missing_tests(tests):
+        failures.append(f"test plan names {test}, which no test module defines")
+
+    def belongs(point, reference):
+        return point == reference or point.startswith(reference + ".")
+
+    rows = []
+    listed = set()
+    for reference in references:
+        matched = sorted(p for p in points if belongs(p, reference))
+        if not matched:
+            rows.append((reference, None, "MISSING"))
+            failures.append(f"cover point {reference} of the test plan is not in the coverage data")
+        for point in matched:
+            if point in listed:
+                continue
+            listed.add(point)
+            count = points[point]
+            if count:
+                verdict = "hit" + (" (waiver no longer needed)" if point in waivers else "")
+            elif point in waivers:
+                verdict = f"waived: {waivers[point]}"
+            else:
+                verdict = "MISSED"
+                failures.append(f"cover point {point} was never hit")
+            rows.append((point, count, verdict))
+    for point in sorted(points):
+        if not any(belongs(point, r) for r in references):
+            rows.append((point, points[point], "NOT IN PLAN"))
+            failures.append(f"cover point {point} is not in the test plan")
+    for point in sorted(waivers):
+        if point not in points:
+            failures.append(f"waiver of {point}, which is not in the coverage data")
+
+    width = max([len(r[0]) for r in rows] + [11])
+    print(f"\n{'cover point':<{width}} {'count':>8}  verdict")
+    for point, count, verdict in rows:
+        print(f"{point:<{width}} {'-' if count is None else count:>8}  {verdict}")
+    hit = sum(1 for _, _, verdict in rows if verdict.startswith("hit"))
+    waived = sum(1 for _, _, verdict in rows if verdict.startswith("waived"))
+    print(f"cover points: {hit} hit, {waived} waived, {len(rows) - hit - waived} failed of {len(rows)}")
+    with open(build / "cover_points.csv", "w", newline="") as handle:
+        writer = csv.writer(handle)
+        writer.writerow(["point", "count", "verdict"])
+        for point, count, verdict in rows:
+            writer.writerow([point, "" if count is None else count, verdict])
+    return failures
+
+
 def compress(numbers):
     out, start = [], None
     for index, number in enumerate(numbers):
@@ -251,7 +399,11 @@ def main():
     else:
         jobs = collect_runs(args.folders)
         with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            results = list(pool.map(lambda job: run_one(job, build, args.timeout), jobs))
+            # runs alike share one model, and the different models may all build at once
+            models = {(section["toplevel"], section.get("defines", "")) for _, name, section in jobs
+                      if name is not None}
+            build_jobs = max(1, args.jobs // max(1, min(args.jobs, len(models))))
+            results = list(pool.map(lambda job: run_one(job, build, args.timeout, build_jobs), jobs))
         data = []
         for label, passed, note, elapsed, path in results:
             print(f"{'PASS' if passed else 'FAIL'} {label} ({elapsed:.0f} s) {note}")
@@ -270,6 +422,7 @@ def main():
     subprocess.run(["verilator_coverage", "--annotate", str(build / "annotated"), str(merged)],
                    check=True, capture_output=True)
     failures += report(read_points(merged), build)
+    failures += report_covers(read_cover_points(merged), build)
 
     print(f"\ncoverage: {len(data)} runs merged in {time.monotonic() - start:.0f} s, goal {GOAL:.0f}%")
     for failure in failures:

@@ -8,7 +8,11 @@ from nc_top_env import POLS, TopEnv, channel, config_for, scaled, valid_pattern
 
 CORNER_BEATS = 34
 WALK_BEATS = 16
+WRAP_BEATS = 20
 JUMP_BEATS = 24
+
+# one test phase, a 32nd of the quarter turn
+PHASE_STEP = 2 * math.pi / 128
 
 SATURATED = [(-256, -256), (255, 255), (-256, 255), (255, -256), (255, 0), (-256, 0), (0, 255), (0, -256)]
 
@@ -99,6 +103,47 @@ async def test_phase_walk_beat_boundary(dut):
 
     for pol in POLS:
         out = env.pols[pol].segment.out
+        dec = np.array([beat["dec"] for beat in out]).reshape(-1)
+        sent = streams[pol].dec[: len(out)].reshape(-1)
+        errors = np.flatnonzero(dec[1:] != sent[1:])
+        assert errors.size == 0, f"pol {pol}: decision errors at symbols {errors[:8] + 1}"
+        phase = np.array([beat["phase"] for beat in out]).reshape(-1)
+        _, quarter = phase_residual(phase, streams[pol].phase[: len(out)].reshape(-1))
+        assert np.all(quarter == quarter[0]), f"pol {pol}: the estimate slipped"
+
+
+@cocotb.test()
+async def test_quadrant_wrap_beat_boundary(dut):
+    """The phase decision wraps through the edge of the quarter turn between the last lane and lane 0."""
+    env = TopEnv(dut)
+    await env.start()
+    lanes = env.lanes
+    n_beats = max(scaled(WRAP_BEATS), 8)
+    env.watchdog(4 * n_beats + 2000)
+
+    # One test phase per symbol puts the edge every 32 symbols. The rising walk
+    # starts on the edge and the falling one a step below it, so that both wrap
+    # between beats. QPSK keeps the window estimate on the symbol's own phase.
+    await env.configure(config_for("qpsk", fot_en=0))
+    streams = {}
+    for number, (pol, sign) in enumerate(zip(POLS, (1, -1))):
+        phase0 = 0.0 if sign > 0 else -PHASE_STEP
+        streams[pol] = channel(
+            "qpsk", n_beats, lanes, snr_db=30.0, dvts=0.0, seed=56 + number, freq=sign / 128, phase0=phase0
+        )
+        env.send(pol, streams[pol].sym_i, streams[pol].sym_q)
+    await env.drain()
+    await env.check_counters()
+    env.check()
+
+    for pol, sign in zip(POLS, (1, -1)):
+        out = env.pols[pol].segment.out
+        pidx = np.asarray(env.expected(pol, 0)["pidx"])[: len(out)]
+        steps = pidx[1:, 0] - pidx[:-1, -1]
+        wraps = np.flatnonzero(-sign * steps >= 16) + 1
+        assert wraps.size, f"pol {pol}: the stimulus gives no wrap between lane {lanes - 1} and lane 0"
+        env.log.info(f"pol {pol}: the decision wraps into lane 0 of beats {[int(beat) for beat in wraps]}")
+
         dec = np.array([beat["dec"] for beat in out]).reshape(-1)
         sent = streams[pol].dec[: len(out)].reshape(-1)
         errors = np.flatnonzero(dec[1:] != sent[1:])

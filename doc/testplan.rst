@@ -1,0 +1,340 @@
+Neath-CPR test plan
+===================
+
+Neath-CPR is verified against the bit-exact fixed-point model in
+``dv/model/ncmodel``, which follows the specification. Every top-level test
+drives both polarizations and the APB port of ``nc_top``, compares each output
+beat, its epoch and the cycle in which it leaves with the model, and checks
+the beat, slip and frequency registers after the stream. The metric, window
+and unwrap units have testbenches of their own at 8 lanes. All tests run on
+fixed seeds under ``make test``, the top-level tests at 128 lanes and, where
+the run file says so, again at 8 lanes.
+
+The tables below give each feature, use case, corner case and error case of
+the specification and the interface, the tests that exercise it and the cover
+points that show it happened. A test is named as module and function under
+``dv/tests``. A cover point that names a coverpoint or a cross stands for all
+of its bins.
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements and the bins of one
+covergroup in ``dv/coverage/nc_cover.sv``. That module is bound into
+``nc_top`` in the coverage build only, so no RTL file carries them and the
+unit runs count none. It reads the units' signals by hierarchical name. Each point is sampled at the
+rising clock edge, out of reset unless it is a reset point, and counts the
+cycles in which its condition holds on either polarization. The covergroup
+samples the settings of the bank of every beat as it leaves the datapath.
+
+``make coverage`` merges the counts of all runs, prints every point with its
+count and fails on any of these:
+
+* a point that no run hit, unless ``dv/coverage/cover_waivers.csv`` waives it
+  with a reason,
+* a point named in this plan that the coverage data does not contain,
+* a point in the coverage data that this plan does not name,
+* a test named in this plan that no test module defines.
+
+The coverage build is made at 8 lanes, so the cover points are counted at
+8 lanes only.
+
+Datapath
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - item
+     - tests
+     - cover points
+   * - 16-QAM stream with phase noise and ASE, random gaps, N = 5 then 15,
+       bit-exact to the model (use case 1)
+     - ``test_top_stream.test_qam16_channel``
+     - ``cg_beat.x_format_metric.qam16_x_euclid``
+   * - every format with every metric
+     - ``test_top_config.test_full_rate_latency``,
+       ``test_top_config.test_formats_with_gaps``,
+       ``test_review.test_wild_configs``
+     - ``cg_beat.x_format_metric``, ``cg_beat.cp_format``,
+       ``cg_beat.cp_metric``
+   * - window half-length N from 0 to 15
+     - ``test_top_config.test_formats_with_gaps``,
+       ``test_commit_small.test_epoch_wrap``, ``test_window.test_window_lengths``
+     - ``cg_beat.cp_win_n``
+   * - fixed latency at 100% valid for every format, metric and N, symbol and
+       NCO FIFOs at their deepest
+     - ``test_top_config.test_full_rate_latency``
+     - ``c_sym_fifo_deepest``, ``c_nco_fifo_deepest``
+   * - outputs that do not depend on where the valid gaps fall, window held
+       across a gap longer than the pipeline
+     - ``test_top_stream.test_gap_patterns``, ``test_window.test_held_beats``
+     - ``c_window_after_gap``
+   * - residual offset of plus and minus 200 MHz and a ramp tracked without
+       slips (use case 4)
+     - ``test_top_offset.test_offset_plus_200mhz``,
+       ``test_top_offset.test_offset_minus_200mhz``,
+       ``test_top_offset.test_offset_ramp``,
+       ``test_top_offset.test_offset_zero``
+     - ``c_freq_high_positive``, ``c_freq_high_negative``
+   * - tracker running, held, off and cleared
+     - ``test_commit.test_random_commits``, ``test_review.test_wild_configs``
+     - ``cg_beat.cp_tracker``
+   * - quarter-turn wrap of the phase decision between the last lane of a
+       beat and lane 0 of the next, rising and falling
+     - ``test_top_corner.test_quadrant_wrap_beat_boundary``,
+       ``test_top_corner.test_phase_walk_beat_boundary``,
+       ``test_unwrap.test_crossings``
+     - ``c_wrap_up_at_lane0``, ``c_wrap_down_at_lane0``
+   * - slip events counted per beat: none, one and several in one beat
+     - ``test_top_corner.test_phase_jump_slip``,
+       ``test_unwrap.test_slip_thresholds``
+     - ``c_slip_none``, ``c_slip_one``, ``c_slip_several``
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - item
+     - tests
+     - cover points
+   * - zero symbol (\|y\| = 0), in single lanes and whole beats
+     - ``test_top_corner.test_zero_saturated_ties``
+     - ``c_input_zero``
+   * - saturated inputs, including the corner (-256, -256)
+     - ``test_top_corner.test_zero_saturated_ties``,
+       ``test_review.test_wild_configs``
+     - ``c_input_saturated``, ``c_input_corner``
+   * - derotated output saturated to -256 or 255
+     - ``test_top_corner.test_zero_saturated_ties``
+     - ``c_output_saturated``
+   * - cell metric saturated at 4095
+     - ``test_review.test_wild_configs``,
+       ``test_metric.test_metric_saturation``
+     - ``c_metric_ceiling``
+   * - ties between test phases, decided for the lowest index
+     - ``test_top_corner.test_zero_saturated_ties``, ``test_window.test_ties``
+     - ``c_phase_tie``
+
+Commits and epochs
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - item
+     - tests
+     - cover points
+   * - live switch from Euclidean to pMAP and back with no epoch mixing
+       (use case 2), target and immediate forms
+     - ``test_commit.test_metric_switch``
+     - ``c_commit_target``, ``c_commit_immediate``
+   * - 16-QAM to 64-QAM and back under traffic (use case 3), both
+       polarizations switching in one cycle
+     - ``test_commit.test_format_switch``
+     - ``c_switch_together``
+   * - over 50 random commits under traffic with random gaps, bit-exact per
+       epoch and without slips, a commit accepted in a cycle that takes a beat
+     - ``test_commit.test_random_commits``,
+       ``test_commit_small.test_random_commits_many``,
+       ``test_commit.test_commit_at_entry``
+     - ``c_commit_with_beat``
+   * - immediate commit, switch beat taken from the polarization that is ahead
+     - ``test_commit.test_commit_in_gap``,
+       ``test_commit_edges.test_immediate_commit_y_ahead``
+     - ``c_immediate_x_ahead``, ``c_immediate_y_ahead``
+   * - commit whose switch beat falls in a valid gap
+     - ``test_commit.test_commit_in_gap``
+     - ``c_switch_in_gap``
+   * - commit whose window straddles the beat boundary: the old epoch's last
+       window would reach into the switch beat, and the switch beat's window
+       back into the old epoch
+     - ``test_commit.test_window_straddle``, ``test_window.test_epoch_boundary``
+     - ``c_window_cut_old``, ``c_window_cut_new``
+   * - switch beats of the two polarizations in different cycles, X first and
+       Y first
+     - ``test_commit.test_unequal_valids``, ``test_review.test_control_stress``
+     - ``c_switch_x_first``, ``c_switch_y_first``
+   * - epoch running through 255 back to 0
+     - ``test_commit_small.test_epoch_wrap``
+     - ``c_epoch_wrap``
+   * - staging written while a commit is pending or draining, taken by the
+       next commit only
+     - ``test_commit.test_staging_while_pending``
+     - ``c_staging_write_busy``
+
+Refusals and bus errors
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - item
+     - tests
+     - cover points
+   * - commit refused as busy while pending
+     - ``test_commit.test_refusals``
+     - ``c_refuse_pending``
+   * - commit refused as busy while the old bank drains, also while held
+       beats keep it busy
+     - ``test_commit.test_refusals``,
+       ``test_commit_small.test_held_beats_after_switch``
+     - ``c_refuse_draining``
+   * - target commit refused as late (lead below 4, the current count, behind
+       it, or more than 2^31 ahead)
+     - ``test_commit.test_refusals``, ``test_registers.test_counters``
+     - ``c_refuse_late``
+   * - commit refused as both busy and late
+     - ``test_commit.test_refusals``
+     - ``c_refuse_busy_late``
+   * - commit request in the cycle in which the later polarization takes its
+       switch beat
+     - ``test_commit_edges.test_commit_at_switch_beat``
+     - ``c_refuse_at_switch``
+   * - unmapped and misaligned addresses
+     - ``test_registers.test_reset_values_and_access``
+     - ``c_apb_unmapped``, ``c_apb_misaligned``
+   * - write to a read-only register, also with all strobes low
+     - ``test_registers.test_reset_values_and_access``
+     - ``c_apb_read_only_write``
+   * - read of a write-only register
+     - ``test_registers.test_reset_values_and_access``
+     - ``c_apb_write_only_read``
+   * - byte strobes on staging, target, ERRORS, CTRL and COMMIT
+     - ``test_registers.test_byte_strobes``
+     - ``c_apb_partial_strobe``
+   * - input valids that differ, MISMATCH flag and counter, each polarization
+       ahead
+     - ``test_commit.test_unequal_valids``, ``test_registers.test_counters``
+     - ``c_valid_mismatch_x``, ``c_valid_mismatch_y``
+
+Reset
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - item
+     - tests
+     - cover points
+   * - reset in mid-traffic
+     - ``test_top_reset.test_reset_mid_traffic``,
+       ``test_unwrap.test_reset_mid_stream``
+     - ``c_reset_in_traffic``
+   * - reset during a pending commit
+     - ``test_top_reset.test_reset_in_commit_window``,
+       ``test_review.test_control_stress``
+     - ``c_reset_pending``
+   * - reset during an APB transfer, which is abandoned
+     - ``test_top_reset.test_reset_holds_ports``
+     - ``c_reset_in_transfer``
+   * - APB transfer set up in the first cycle after reset
+     - ``test_top_reset.test_reset_mid_traffic``,
+       ``test_registers.test_reset_and_apb``
+     - ``c_apb_setup_after_reset``
+   * - input beat in the first cycle after reset
+     - ``test_top_reset.test_reset_mid_traffic``
+     - ``c_beat_after_reset``
+   * - reset from the simulator's random start state
+     - ``test_top_start.test_start_state``
+     - none, the run is set apart by its random start state in ``runs.ini``
+
+Cover point conditions
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - cover point
+     - condition
+   * - ``cg_beat.cp_format``, ``cg_beat.cp_metric``,
+       ``cg_beat.x_format_metric``
+     - format, metric and their cross of the bank of a beat leaving the
+       datapath
+   * - ``cg_beat.cp_win_n``
+     - N of that bank, one bin per value
+   * - ``cg_beat.cp_tracker``
+     - tracker of that bank running, held (enabled with hold set), off
+       (enable clear) or cleared
+   * - ``c_sym_fifo_deepest``, ``c_nco_fifo_deepest``
+     - the symbol or NCO FIFO holds one entry less than its size, the most
+       that full rate gives
+   * - ``c_window_after_gap``
+     - a beat enters the window while it holds earlier beats, after more than
+       ``LATENCY`` cycles without one
+   * - ``c_freq_high_positive``, ``c_freq_high_negative``
+     - the tracker frequency ``F`` is at least 49,152 counts (90% of a
+       200 MHz offset) positive or negative
+   * - ``c_wrap_up_at_lane0``, ``c_wrap_down_at_lane0``
+     - the quarter-turn increment of lane 0 is +1 or -1 against lane
+       ``LANES - 1`` of the previous beat
+   * - ``c_slip_none``, ``c_slip_one``, ``c_slip_several``
+     - a beat leaves the unwrapper with 0, 1 or more slip events
+   * - ``c_input_zero``, ``c_input_saturated``, ``c_input_corner``
+     - a valid input beat has a lane at (0, 0), a lane with I or Q at -256 or
+       255, or a lane at (-256, -256)
+   * - ``c_output_saturated``
+     - the rounded derotation of a valid beat lies outside -256 to 255 in a
+       lane
+   * - ``c_metric_ceiling``
+     - a valid beat at the metric's output has a cell at 4095
+   * - ``c_phase_tie``
+     - two or more test phases share the smallest window sum of a lane of a
+       valid beat
+   * - ``c_commit_target``, ``c_commit_immediate``
+     - a target or immediate commit request is accepted
+   * - ``c_commit_with_beat``
+     - a commit is accepted in a cycle in which a beat is sampled
+   * - ``c_immediate_x_ahead``, ``c_immediate_y_ahead``
+     - an immediate commit fixes its switch beat while X or Y has the larger
+       beat count
+   * - ``c_switch_in_gap``
+     - a polarization has reached the switch beat index of a fixed commit in
+       a cycle without a beat
+   * - ``c_switch_together``, ``c_switch_x_first``, ``c_switch_y_first``
+     - both polarizations take the switch beat in one cycle, or one takes it
+       while the other has not
+   * - ``c_window_cut_old``
+     - a beat with N above 0 leaves the window and the next beat is the first
+       of a new epoch
+   * - ``c_window_cut_new``
+     - the first beat of a new epoch, with N above 0, leaves the window while
+       a beat of the old epoch is held before it
+   * - ``c_epoch_wrap``
+     - a commit completes with the active epoch at 255
+   * - ``c_staging_write_busy``
+     - a staging register is written while a commit is pending or draining
+   * - ``c_refuse_pending``, ``c_refuse_draining``
+     - a commit request while PENDING or DRAINING is set
+   * - ``c_refuse_late``, ``c_refuse_busy_late``
+     - a late target request while the block is free or busy
+   * - ``c_refuse_at_switch``
+     - a commit request in the cycle in which the commit completes
+   * - ``c_apb_unmapped``, ``c_apb_misaligned``
+     - an access phase to an unmapped address, or to one with
+       ``i_paddr[1:0]`` not zero
+   * - ``c_apb_read_only_write``, ``c_apb_write_only_read``
+     - an access phase that writes a read-only or reads a write-only register
+   * - ``c_apb_partial_strobe``
+     - a write with some but not all strobes set
+   * - ``c_valid_mismatch_x``, ``c_valid_mismatch_y``
+     - only the X or only the Y input valid is high
+   * - ``c_reset_in_traffic``
+     - reset is first sampled at an edge that samples an input beat, while
+       earlier beats are in flight
+   * - ``c_reset_pending``, ``c_reset_in_transfer``
+     - reset is first sampled while a commit is pending or ``i_psel`` is high
+   * - ``c_apb_setup_after_reset``, ``c_beat_after_reset``
+     - a setup phase or a valid input beat in the first cycle after reset
+
+The SNR penalty targets are measured on the two models by ``make sweep`` and
+the model tests, and the ordering and commit invariants are proved by
+``make formal``. Neither is counted here.
