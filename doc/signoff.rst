@@ -166,15 +166,15 @@ The figures below come from one run of ``.ci/run`` on a clean clone, at
      - result
      - time
    * - ``make coverage``
-     - 14 runs merged, every file at or above 90% of its lines and branches
-       (99.2% of lines and 100% of branches over all files)
-     - 698 s
+     - 16 runs merged, 100% of lines and 100% of branches over all files,
+       80 of 80 cover points hit
+     - 1053 s
    * - ``make formal``
      - 8 of 8 tasks passed (4 proofs by k-induction, 4 cover tasks)
-     - 29 s
+     - 87 s
    * - ``make mutants``
      - 30 mutants: 25 killed, 4 proved equivalent by eqy, 1 waived
-     - 123 s
+     - 492 s
 
 Mutants m07 and m08 widen a slice beyond its field, m13 moves a clamp to a
 value where both forms agree, and m24 only gates the RAM wrapper's
