@@ -20,9 +20,11 @@ SYNTH_KEEP_nc_metric = nc_metric_lane nc_metric_cell
 SYNTH_BORDER_LANES ?= 16
 SYNTH_BORDER_UNITS = $(foreach unit,$(SYNTH_UNITS),$(if $(SYNTH_KEEP_$(unit)),$(unit)))
 
-# layout size
+# layout size and units
 PNR_LANES = 8
 PNR_DIR = $(BUILD)/pnr
+PNR_UNITS ?= nc_csr nc_polar nc_fot nc_metric_cell nc_metric_lane nc_window nc_unwrap nc_out
+PNR_JOBS ?= $(JOBS)
 
 # asap7 slow corner, macros last
 ASAP7_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -55,7 +57,7 @@ RTL_WORDS = $(RTL_PACKAGES) $(RTL_MODULES)
 RTL_TOPS = $(basename $(notdir $(RTL_MODULES)))
 endif
 
-.PHONY: all lint elab test sweep synth pnr versions clean
+.PHONY: all lint elab test sweep synth pnr pnr-report versions clean
 
 all: lint elab test
 
@@ -122,12 +124,21 @@ synth:
 	echo "synth: $$failed failed, $$missed missed the clock"; \
 	test $$failed -eq 0 && test $$missed -eq 0
 
-pnr:
-	@mkdir -p $(PNR_DIR)
-	$(PNR_SYNTH) $(TOP) $(PNR_LANES) $(PNR_DIR)/synth $(RTL_WORDS)
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(CURDIR)/$(PNR_DIR) NUM_CORES=$(JOBS) \
-	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/synth/$(TOP).v $(PNR_FLOW_VARS) finish
+# One unit at a time, because the 8-lane top is far larger than the flow can
+# place here. The metric is laid out as its lane and its cell.
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@$(PYTHON) syn/pnr_report.py $(PNR_DIR) $(PNR_UNITS)
+
+pnr-report:
+	@$(PYTHON) syn/pnr_report.py $(PNR_DIR) $(PNR_UNITS)
+
+pnr-%:
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
+	@SYNTH_STAGES=$(CURDIR)/$(PNR_DIR)/$*/stages $(PNR_SYNTH) $* $(PNR_LANES) $(PNR_DIR)/$*/synth $(RTL_WORDS)
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$* \
+	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* NUM_CORES=$(PNR_JOBS) \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/$*/synth/$*.v $(PNR_FLOW_VARS) finish \
+	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
 
 versions:
 	@$(TOOL_VERSIONS)

@@ -1,7 +1,7 @@
-# layout of nc_top at 8 lanes on the stock asap7 platform
+# layout of one unit at 8 lanes on the stock asap7 platform (DESIGN_NAME)
 export PLATFORM = asap7
-export DESIGN_NAME = nc_top
-export DESIGN_NICKNAME = nc_top_8
+export DESIGN_NAME ?= nc_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 NC_SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 NC_REPO := $(abspath $(NC_SYN_DIR)/..)
@@ -33,3 +33,9 @@ export PRE_RESIZE_TCL = $(NC_REPO)/syn/time_reset.tcl
 export PRE_DETAIL_PLACE_TCL = $(NC_REPO)/syn/time_reset.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(NC_REPO)/syn/time_reset.tcl
 export PRE_CTS_TCL = $(NC_REPO)/syn/time_reset.tcl
+
+# slack of each corner and unrouted nets, for syn/pnr_report.py
+export POST_FINAL_REPORT_TCL = $(NC_REPO)/syn/finish_report.tcl
+
+# die, pins and density of each unit
+include $(NC_SYN_DIR)/units/$(DESIGN_NAME).mk
