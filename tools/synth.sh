@@ -51,7 +51,9 @@ if [ -n "${SYNTH_KEEP:-}" ]; then
   borders=timed
   grep -qF 'across borders of modules is not known' <<<"$result" && borders=unknown
 fi
-macros=$(awk '$NF ~ /^fake(regfile|ram)/ {n += $1} END {print n + 0}' "$out/$unit.stat.txt")
+# with kept modules the last section counts the whole design again
+macros=$(awk '/^=== design hierarchy ===/ {n = 0} $NF ~ /^fake(regfile|ram)/ {n += $1} END {print n + 0}' \
+  "$out/$unit.stat.txt")
 if [ -z "$cells" ] || [ -z "$slack" ]; then
   echo "$unit $lanes failed (no result note in $out/$unit.log: $result)"
   exit 1
