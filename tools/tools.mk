@@ -18,3 +18,15 @@ PNR_FLOW_VARS = OPENROAD_EXE=$(shell command -v laypnr)
 
 # versions for tools/README.rst
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
+
+# equivalence of a netlist with the RTL: tools/equiv.sh UNIT LANES NETLIST STAGES OUTDIR SOURCES...
+EQUIV_THREADS ?= $(JOBS)
+EQUIV_WALL ?= 1800
+EQUIV_MEM_GB ?=
+EQUIV_UNIT = EQUIV_LIBS="$(SYNTH_LIBS)" EQUIV_PHYSICAL_CELLS="$(PNR_PHYSICAL_CELLS)" \
+	EQUIV_THREADS="$(EQUIV_THREADS)" EQUIV_WALL="$(EQUIV_WALL)" EQUIV_MEM_GB="$(EQUIV_MEM_GB)" \
+	bash tools/equiv.sh
+
+# gate-level run of a plain testbench: tools/gate_sim.sh STIMULUS OUTPUT SOURCES...
+GATE_MEM_GB ?= 4
+GATE_SIM = GATE_MEM_GB="$(GATE_MEM_GB)" bash tools/gate_sim.sh
