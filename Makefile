@@ -135,10 +135,74 @@ pnr-report:
 pnr-%:
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
 	@SYNTH_STAGES=$(CURDIR)/$(PNR_DIR)/$*/stages $(PNR_SYNTH) $* $(PNR_LANES) $(PNR_DIR)/$*/synth $(RTL_WORDS)
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$* \
+	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$* \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* NUM_CORES=$(PNR_JOBS) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/$*/synth/$*.v $(PNR_FLOW_VARS) finish \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
+
+# Equivalence of each routed netlist with the RTL at the layout size. The
+# flow writes no fill, tap or decap cells into its netlist, and they are
+# listed so that one left in it is taken out before the proof.
+EQUIV_DIR = $(BUILD)/equiv
+PNR_NETLIST = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
+PNR_PHYSICAL_CELLS = TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
+	DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R \
+	DECAPx10_ASAP7_75t_R
+
+.PHONY: equiv
+
+equiv:
+	@mkdir -p $(EQUIV_DIR)
+	@echo "unit cells result seconds" > $(EQUIV_DIR)/summary.txt
+	@failed=0; \
+	$(foreach unit,$(PNR_UNITS), \
+	  $(EQUIV_UNIT) $(unit) $(PNR_LANES) $(call PNR_NETLIST,$(unit)) $(PNR_DIR)/$(unit)/stages \
+	    $(EQUIV_DIR)/$(unit) $(RTL_WORDS) >> $(EQUIV_DIR)/summary.txt || failed=$$((failed + 1)); \
+	  tail -1 $(EQUIV_DIR)/summary.txt;) \
+	column -t $(EQUIV_DIR)/summary.txt; \
+	echo "equiv: $$failed of $(words $(PNR_UNITS)) failed"; \
+	test $$failed -eq 0
+
+equiv-%:
+	@mkdir -p $(EQUIV_DIR)
+	@echo "unit cells result seconds"
+	@$(EQUIV_UNIT) $* $(PNR_LANES) $(call PNR_NETLIST,$*) $(PNR_DIR)/$*/stages $(EQUIV_DIR)/$* $(RTL_WORDS)
+
+# The synthesized top at 8 lanes in a plain testbench, from X and against the
+# model. The metric's lanes and cells stay modules of their own, as in make
+# synth. A netlist given as GLS_NETLIST is run without synthesis, and gls-rtl
+# runs the same testbench on the RTL.
+GLS_DIR = $(BUILD)/gls
+GLS_LANES = 8
+GLS_NETLIST ?=
+GLS_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_MACROS = dv/macros/fakeregfile_64x64.sv
+GLS_TB = dv/tests/gate/tb_gate.sv
+GLS_STIMULUS = $(PYTHON) dv/tests/gate/gate_stimulus.py --lanes $(GLS_LANES)
+GLS_CHECK = $(PYTHON) dv/tests/gate/gate_check.py --lanes $(GLS_LANES)
+
+# stimulus, simulation and check in one folder: $(call GLS_RUN,DIR,SOURCES,CELLS)
+define GLS_RUN
+@$(GLS_STIMULUS) --out $(1)/stimulus.txt
+@GATE_CELLS="$(3)" GATE_DEFINES="NC_LANES=$(GLS_LANES)" $(GATE_SIM) $(1)/stimulus.txt $(1)/outputs.txt \
+  $(2) $(GLS_TB)
+@$(GLS_CHECK) --stimulus $(1)/stimulus.txt --output $(1)/outputs.txt
+endef
+
+.PHONY: gls gls-rtl
+gls:
+	@rm -rf $(GLS_DIR)/run && mkdir -p $(GLS_DIR)/run
+ifeq ($(GLS_NETLIST),)
+	@SYNTH_KEEP="$(SYNTH_KEEP_nc_metric)" $(SYNTH_UNIT) $(TOP) $(GLS_LANES) $(GLS_DIR)/synth $(RTL_WORDS)
+	$(call GLS_RUN,$(GLS_DIR)/run,$(GLS_DIR)/synth/$(TOP).v $(GLS_MACROS),$(GLS_CELLS))
+else
+	$(call GLS_RUN,$(GLS_DIR)/run,$(GLS_NETLIST) $(GLS_MACROS),$(GLS_CELLS))
+endif
+
+gls-rtl:
+	@rm -rf $(GLS_DIR)/rtl && mkdir -p $(GLS_DIR)/rtl
+	$(call GLS_RUN,$(GLS_DIR)/rtl,$(RTL_WORDS),)
 
 versions:
 	@$(TOOL_VERSIONS)
