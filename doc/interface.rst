@@ -46,8 +46,9 @@ port                dir    width               function
 ==================  =====  ==================  ===============================================
 
 The Y polarization has the same ports with ``y`` in place of ``x``. All
-outputs are registered. The input has no ready signal, and the outputs have no
-backpressure.
+outputs are registered except ``o_pslverr``, which is decoded from the APB
+inputs in the access cycle and is low outside an access. The input has no
+ready signal, and the outputs have no backpressure.
 
 A beat is sampled when its valid is high at a rising clock edge. At 100% valid
 a beat leaves ``LATENCY`` cycles after it is sampled, 44 cycles at 128 lanes
