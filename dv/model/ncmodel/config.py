@@ -202,10 +202,14 @@ class Config:
         )
 
     def key(self):
+        # every field is a number or a flat list, so no deep copy is needed
         return tuple(
             tuple(v) if isinstance(v, list) else v
-            for v in dataclasses.astuple(self)
+            for v in (getattr(self, name) for name in _FIELD_NAMES)
         )
+
+
+_FIELD_NAMES = tuple(f.name for f in dataclasses.fields(Config))
 
 
 def euclid_pwl():

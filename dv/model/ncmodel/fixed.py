@@ -153,9 +153,14 @@ def angle_distance(theta, geometry):
     """dtheta of every test phase, shape (..., PHASES)."""
     theta = np.asarray(theta, dtype=np.int64)
     phase = 32 * np.arange(PHASES, dtype=np.int64)
-    phi = (theta[..., None] - phase) % 1024
-    points = ANGLE_TABLE[geometry]
-    return np.abs(phi[..., :, None] - points[..., None, :]).min(axis=-1)
+    phi = ((theta[..., None] - phase) % 1024).astype(np.int32)
+    points = ANGLE_TABLE[geometry].astype(np.int32)
+
+    # nearest of the four padded points, one at a time to keep the arrays small
+    best = np.abs(phi - points[..., 0:1])
+    for point in range(1, points.shape[-1]):
+        np.minimum(best, np.abs(phi - points[..., point : point + 1]), out=best)
+    return best.astype(np.int64)
 
 
 def root_table(root_idx_w=ROOT_IDX_W, root_frac=ROOT_FRAC):
@@ -165,11 +170,14 @@ def root_table(root_idx_w=ROOT_IDX_W, root_frac=ROOT_FRAC):
 
 
 def bitlen(value):
-    value = np.asarray(value, dtype=np.int64)
-    length = np.zeros(value.shape, dtype=np.int64)
-    for bit in range(63):
-        length += value >= (1 << bit)
-    return length
+    value = np.maximum(np.asarray(value, dtype=np.int64), 0)
+    if value.size and int(value.max()) >= 1 << 52:
+        length = np.zeros(value.shape, dtype=np.int64)
+        for bit in range(63):
+            length += value >= (1 << bit)
+        return length
+    # exact, because every value below 2^53 is a double
+    return np.frexp(value.astype(np.float64))[1].astype(np.int64)
 
 
 def weight_root(w, metric_shift, root_idx_w=ROOT_IDX_W, root_frac=ROOT_FRAC,

@@ -15,6 +15,7 @@ class RegisterMap:
     def __init__(self, path=HEADER):
         self.path = Path(path)
         self.macros = {}
+        self.values = {}
         text = self.path.read_text()
         text = re.sub(r"/\*.*?\*/", " ", text, flags=re.S)
         text = re.sub(r"//[^\n]*", " ", text)
@@ -28,6 +29,12 @@ class RegisterMap:
             self.macros[match.group(1)] = (params, match.group(4))
 
     def value(self, name, *args):
+        key = (name, *(int(arg) for arg in args))
+        if key not in self.values:
+            self.values[key] = self._expand(name, *args)
+        return self.values[key]
+
+    def _expand(self, name, *args):
         if name not in self.macros:
             raise KeyError(f"{self.path.name} has no macro {name}")
         params, body = self.macros[name]

@@ -23,6 +23,8 @@ N_MAX = 15
 COMMIT_LEAD = 4
 CLOCK_PS = 2083
 POLS = ("x", "y")
+APB_INPUTS = ("i_psel", "i_penable", "i_pwrite", "i_paddr", "i_pwdata", "i_pstrb", "i_pprot")
+INPUTS = ("i_rst_n",) + tuple(f"i_{pol}_{port}" for pol in POLS for port in ("valid", "sym_i", "sym_q")) + APB_INPUTS
 
 # fixed latency at 100% valid, from the specification
 LATENCY_BY_LANES = {128: 44, 8: 45}
@@ -180,6 +182,8 @@ class TopEnv:
         for pol in POLS:
             for port in ("valid", "sym_i", "sym_q", "dec", "phase", "epoch"):
                 self.handles[f"o_{pol}_{port}"] = getattr(dut, f"o_{pol}_{port}")
+        self.inputs = {name: getattr(dut, name) for name in INPUTS}
+        self.driven = {}
         self.started = time.monotonic()
 
     # startup and reset
@@ -187,27 +191,27 @@ class TopEnv:
     async def start(self, reset_cycles=4):
         dut = self.dut
         cocotb.start_soon(Clock(dut.i_clk, CLOCK_PS, unit="ps", period_high=CLOCK_PS // 2).start())
-        dut.i_rst_n.value = 0
+        self._drive("i_rst_n", 0)
         self._drive_idle_inputs()
         self._drive_apb_idle()
         cocotb.start_soon(self._cycle_loop())
         await self.reset(reset_cycles)
 
+    def _drive(self, name, value):
+        # a port keeps its value, so only changes are written to the simulator
+        if self.driven.get(name) != value:
+            self.inputs[name].value = value
+            self.driven[name] = value
+
     def _drive_idle_inputs(self):
         for pol in POLS:
-            getattr(self.dut, f"i_{pol}_valid").value = 0
-            getattr(self.dut, f"i_{pol}_sym_i").value = 0
-            getattr(self.dut, f"i_{pol}_sym_q").value = 0
+            self._drive(f"i_{pol}_valid", 0)
+            self._drive(f"i_{pol}_sym_i", 0)
+            self._drive(f"i_{pol}_sym_q", 0)
 
     def _drive_apb_idle(self):
-        dut = self.dut
-        dut.i_psel.value = 0
-        dut.i_penable.value = 0
-        dut.i_pwrite.value = 0
-        dut.i_paddr.value = 0
-        dut.i_pwdata.value = 0
-        dut.i_pstrb.value = 0
-        dut.i_pprot.value = 0
+        for name in APB_INPUTS:
+            self._drive(name, 0)
 
     def reset_begin(self, cycles=4):
         """Assert reset from the next cycle on. Input queues keep draining, so beats sent meanwhile are ignored."""
@@ -348,14 +352,18 @@ class TopEnv:
     async def _cycle_loop(self):
         dut = self.dut
         driven = {}
+        falling = FallingEdge(dut.i_clk)
+        rising = RisingEdge(dut.i_clk)
+        read_only = ReadOnly()
+        drive = self._drive
         while True:
-            await FallingEdge(dut.i_clk)
+            await falling
 
             # reset
             resetting = self.reset_left > 0
             if resetting:
                 self.reset_left -= 1
-            dut.i_rst_n.value = 0 if resetting else 1
+            drive("i_rst_n", 0 if resetting else 1)
 
             # datapath inputs
             for pol in POLS:
@@ -363,37 +371,37 @@ class TopEnv:
                 item = queue.popleft() if queue else None
                 driven[pol] = item
                 if item is None:
-                    getattr(dut, f"i_{pol}_valid").value = 0
+                    drive(f"i_{pol}_valid", 0)
                 else:
-                    getattr(dut, f"i_{pol}_valid").value = 1
-                    getattr(dut, f"i_{pol}_sym_i").value = item[0]
-                    getattr(dut, f"i_{pol}_sym_q").value = item[1]
+                    drive(f"i_{pol}_valid", 1)
+                    drive(f"i_{pol}_sym_i", item[0])
+                    drive(f"i_{pol}_sym_q", item[1])
 
             # APB phases
             if self.apb_state is None and self.apb_queue and not (resetting and self.apb_queue[0].after_reset):
                 request = self.apb_queue.popleft()
-                dut.i_psel.value = 1
-                dut.i_penable.value = 0
-                dut.i_pwrite.value = int(request.write)
-                dut.i_paddr.value = request.addr
-                dut.i_pwdata.value = request.data if request.write else 0
-                dut.i_pstrb.value = request.strb if request.write else 0
+                drive("i_psel", 1)
+                drive("i_penable", 0)
+                drive("i_pwrite", int(request.write))
+                drive("i_paddr", request.addr)
+                drive("i_pwdata", request.data if request.write else 0)
+                drive("i_pstrb", request.strb if request.write else 0)
                 self.apb_state = ["setup", request]
             elif self.apb_state is not None and self.apb_state[0] == "setup":
-                dut.i_penable.value = 1
+                drive("i_penable", 1)
                 self.apb_state[0] = "access"
             elif self.apb_state is None:
                 self._drive_apb_idle()
             if self.apb_state is not None and self.apb_state[0] == "setup" and self.apb_state[1].setup_edge is None:
                 self.apb_state[1].setup_edge = self.cycle + 1
 
-            await ReadOnly()
+            await read_only
             self._sample_outputs()
             pready = None
             if self.apb_state is not None and self.apb_state[0] == "access":
                 pready = self._sample_apb()
 
-            await RisingEdge(dut.i_clk)
+            await rising
             self.cycle += 1
             # pready is registered, so an access phase in the first reset cycle still completes
             pready_held_low = resetting and self.in_reset
