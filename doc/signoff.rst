@@ -146,18 +146,57 @@ the fault into the copy and runs the row's test module at 8 lanes with the
 cocotb runner, taking the module's settings from its folder's ``runs.ini``.
 A mutant is killed only by a failed test (a failed check, the testbench's
 cycle watchdog or its simulated-time limit) or by a failed assertion that
-stops the simulator. A build error, a crash without results or the
+stops the simulator, and its run stops at the first failed test, whose name
+is recorded. A build error, a crash without results or the
 wall-clock limit is not a kill. Every named test also runs on the unchanged
 RTL, and a failure there fails the target. A survivor is resolved only by a
-new test, by an eqy proof that its module is equal to the unchanged one
-(``equivalent.csv``), or by one of at most two written waivers
+new test, by an eqy proof that its module, taken as one partition, is equal
+to the unchanged one (``equivalent.csv``), or by one of at most two written waivers
 (``waivers.csv``).
+
+Layout, equivalence and gate level
+----------------------------------
+
+These checks run outside CI. ``make pnr`` lays the block out at 8 lanes on
+the asap7 platform of the stock OpenROAD flow, one unit at a time, from
+``syn/config.mk`` and ``syn/nc_top.sdc``. The 8-lane top is about 2.1 million
+cells after synthesis, far beyond what the flow can place on the project's
+machines, so every unit is laid out on its own: ``nc_csr``, ``nc_polar``,
+``nc_fot``, ``nc_window``, ``nc_unwrap``, ``nc_out``, and the metric as its
+lane (``nc_metric_lane``) and its cell (``nc_metric_cell``). The flat 8-lane
+metric is about 680,000 cells per polarization and is not laid out whole.
+Each unit's die, pins and hold margin are set in ``syn/units/<unit>.mk``,
+which ``config.mk`` includes. The SDC is the same for every unit, so the
+ports of the inner units carry the same 20% input and output budgets as the
+top's ports.
+
+A unit passes when every net is routed, the router reports no DRC violation,
+and the worst setup and hold slack at the WC and BC corners are not negative
+at 480 MHz. ``syn/finish_report.tcl`` writes the slack of each corner and the
+count of unrouted nets into the flow's metrics, and ``syn/pnr_report.py``
+prints one row per unit from them. A missing report, section or figure, or a
+line it cannot parse, fails the target, as does a unit that misses.
+
+``make equiv`` proves the routed netlist of every unit equal to its RTL at
+8 lanes, with the register-file macros compared at their pins. Only a proof
+passes: a difference, an undecided or refused run and a time-out fail.
+
+``make gls`` synthesizes the whole 8-lane top, with the metric's lane and cell
+kept as modules, and runs it with the kit's cell models in the plain
+testbench ``dv/tests/gate/tb_gate.sv``, four-state and from X. The stimulus
+and the expected values come from the model (``gate_stimulus.py`` and
+``gate_check.py``). After reset every control output must be known in every
+cycle, and every register is read back to back from the first cycle after
+reset, each read known and equal to its reset value. A 16-QAM stream with
+gaps on both polarizations and one immediate commit to pMAP with N = 15 must
+then match the model bit for bit, with epochs 0 and 1 on both outputs.
+``make gls-rtl`` runs the same testbench on the RTL.
 
 Results
 -------
 
-The figures below come from one run of ``.ci/run`` on a clean clone, at
-8 lanes, on a machine with 8 cores.
+The figures of coverage, formal proofs and mutants below come from one run of
+``.ci/run`` on a clean clone, at 8 lanes, on a machine with 8 cores.
 
 .. list-table::
    :header-rows: 1

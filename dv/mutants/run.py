@@ -13,6 +13,7 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -29,6 +30,19 @@ RUNNER = REPO / "tools" / "cocotb_run.py"
 LANES_DEFINE = "NC_LANES=8"
 MAX_WAIVERS = 2
 EQY_JOBS = 4
+FAILED_TEST = re.compile(r"cocotb\.regression\s+(?:\w+\.)?(\w+) failed\b")
+
+# process groups of the runs in flight, ended with this script
+RUNNING = set()
+
+
+def stop_runs(number, frame):
+    for group in list(RUNNING):
+        try:
+            os.killpg(group, signal.SIGTERM)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + number)
 
 
 def read_csv(path):
@@ -136,11 +150,36 @@ def simulate(run, rtl_copy, work, timeout):
     for item in run["env"]:
         key, _, value = item.partition("=")
         env[key] = value
+    # The run stops at the first failed test, because one is enough to kill a mutant.
+    log = work / "sim" / "sim.log"
+    runner_log = work / "runner.log"
+    first_failure = None
+    position = 0
+    tail = b""
     start = time.monotonic()
-    process = subprocess.run(command, cwd=REPO, env=env, capture_output=True, text=True)
+    with open(runner_log, "w") as handle:
+        process = subprocess.Popen(command, cwd=REPO, env=env, stdout=handle, stderr=subprocess.STDOUT,
+                                   text=True, start_new_session=True)
+        RUNNING.add(process.pid)
+        while process.poll() is None:
+            time.sleep(0.5)
+            if first_failure is not None or not log.exists():
+                continue
+            with open(log, "rb") as sim_log:
+                sim_log.seek(position)
+                chunk = sim_log.read()
+            position += len(chunk)
+            match = FAILED_TEST.search((tail + chunk).decode(errors="replace"))
+            tail = (tail + chunk)[-300:]
+            if match:
+                first_failure = match.group(1)
+                os.killpg(process.pid, signal.SIGTERM)
+        process.wait()
+        RUNNING.discard(process.pid)
     elapsed = time.monotonic() - start
-    (work / "runner.log").write_text(process.stdout + process.stderr)
-    return judge(process.stdout + process.stderr, work / "sim"), elapsed
+    if first_failure is not None:
+        return ("killed", f"{first_failure} (stopped there)"), elapsed
+    return judge(runner_log.read_text(errors="replace"), work / "sim"), elapsed
 
 
 def judge(output, sim_dir):
@@ -175,11 +214,14 @@ def prove_equivalent(row, top, work, pristine):
 
     options = f"--ignore-assertions -D SYNTHESIS -D {LANES_DEFINE}"
     config = eqy_dir / f"{row['id']}.eqy"
+    # One partition per unit. The register block splits into some 1,600 partitions
+    # otherwise, and starting a solver for each took three times as long as one proof.
     config.write_text(
         f"[gold]\nread_slang {options} {sources(pristine)} --top {top}\n"
         f"prep -top {top}\nmemory_map\nopt_clean\n\n"
         f"[gate]\nread_slang {options} {sources(work / 'rtl')} --top {top}\n"
         f"prep -top {top}\nmemory_map\nopt_clean\n\n"
+        "[partition *]\nmerge *\n\n"
         "[strategy sat]\nuse sat\ndepth 5\n"
     )
     start = time.monotonic()
@@ -198,6 +240,8 @@ def main():
     parser.add_argument("--timeout", type=float, default=600, help="wall-clock seconds per run")
     parser.add_argument("--only", nargs="*", default=[], help="mutant ids")
     args = parser.parse_args()
+    for number in (signal.SIGINT, signal.SIGTERM):
+        signal.signal(number, stop_runs)
 
     build = Path(args.build).resolve()
     if build.exists():
