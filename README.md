@@ -64,11 +64,15 @@ register header is `sw/nc_regs.h`.
 | `make sweep` | SNR penalty of the fixed-point model against the floating-point BPS |
 | `make coverage`, `make formal`, `make mutants` | sign-off checks, see `doc/signoff.rst` |
 | `make synth` | full-size synthesis at the slow ASAP7 corner, unit by unit |
-| `make pnr` | layout at 8 lanes from the same configuration and SDC |
+| `make pnr` | layout at 8 lanes, unit by unit from one configuration and SDC, one report row per unit |
+| `make equiv` | equivalence of each unit's routed netlist with its RTL (`make equiv-UNIT` for one) |
+| `make gls` | the synthesized 8-lane top in a gate-level testbench, from X and against the model |
 
 CI runs `bash .ci/run`, which installs the Python packages and runs
-`make lint elab test coverage formal mutants`. The tools behind these targets, their versions and the
-simulator modes are described in `tools/README.rst`.
+`make lint elab test coverage formal mutants`. `make synth`, `make pnr`,
+`make equiv` and `make gls` run outside CI. The tools behind these targets,
+their versions and the simulator modes are described in `tools/README.rst`,
+and the sign-off checks in `doc/signoff.rst`.
 
 ## Measured results
 
@@ -119,9 +123,48 @@ of the test plan hit (`make coverage`), four k-induction proofs with their
 cover checks (`make formal`), and 30 mutants of which 25 are killed, 4 proved
 equivalent and 1 waived (`make mutants`).
 
-`make pnr` has not been run on the whole block. It is set up for 8 lanes from
-`syn/config.mk` and `syn/nc_top.sdc`, and only the output unit has been laid
-out that way so far.
+### Layout, equivalence and gate level
+
+The 8-lane top is 2,089,406 cells after synthesis (`make gls`), far beyond
+what the layout flow can place on the project's machines, so `make pnr` lays
+the block out unit by unit at 8 lanes on ASAP7 from `syn/config.mk` and
+`syn/nc_top.sdc`. The metric is laid out as its lane and its cell, which make
+up all of it. Every unit routes with no DRC violation and no negative slack at
+either corner at 480 MHz (`make pnr`, 20 minutes on 4 cores). Slack is in ps,
+and cells include the clock tree, buffers and taps.
+
+| unit | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | unrouted |
+|---|---|---|---|---|---|---|---|---|---|
+| nc_csr | 19,475 | 2,231.3 | 59.8% | +170.96 | +61.87 | +904.58 | +0.16 | 0 | 0 |
+| nc_polar | 13,547 | 1,675.3 | 50.1% | +369.11 | +74.97 | +970.46 | +23.20 | 0 | 0 |
+| nc_fot | 5,610 | 732.5 | 54.6% | +264.15 | +47.44 | +890.44 | +4.60 | 0 | 0 |
+| nc_metric_cell | 2,719 | 270.8 | 52.3% | +417.86 | +52.71 | +975.80 | +15.77 | 0 | 0 |
+| nc_metric_lane | 18,438 | 2,040.6 | 52.6% | +469.02 | +52.53 | +1,016.63 | +12.69 | 0 | 0 |
+| nc_window | 379,465 | 49,309.6 | 61.7% | +700.51 | +39.67 | +1,143.05 | +11.70 | 0 | 0 |
+| nc_unwrap | 1,826 | 212.7 | 21.1% | +1,144.70 | +49.80 | +1,326.23 | +6.53 | 0 | 0 |
+| nc_out (3 macros) | 38,388 | 4,888.6 | 51.9% | +550.29 | +71.68 | +1,195.35 | +23.23 | 0 | 0 |
+
+`make equiv` proved the routed netlist of every unit equal to its RTL at
+8 lanes, with the macros of `nc_out` compared at their pins (4 minutes in all
+on 4 threads).
+
+| unit | cells | result | seconds |
+|---|---|---|---|
+| nc_csr | 18,795 | equal | 9 |
+| nc_polar | 12,903 | equal | 14 |
+| nc_fot | 5,272 | equal | 6 |
+| nc_metric_cell | 2,551 | equal | 4 |
+| nc_metric_lane | 17,746 | equal | 14 |
+| nc_window | 371,602 | equal | 148 |
+| nc_unwrap | 1,533 | equal | 2 |
+| nc_out | 36,959 | equal | 58 |
+
+`make gls` ran the synthesized 8-lane top from X in the four-state simulator
+with the kit's cell models (4 minutes in all, 3.4 GB). Every control output
+was known in each of the 660 cycles after reset, all 105 registers read back
+to back from the first cycle after reset returned their reset values, and a
+16-QAM stream with gaps and one commit to pMAP came out bit-exact to the
+model (380 beats, epochs 0 and 1 on both polarizations).
 
 ## Known issues
 
@@ -131,11 +174,12 @@ out that way so far.
 | The metric is 10.96 million cells per polarization (`make synth`), above the aim of half its former 19.3 million (9.7 million) | Two sizings were synthesized: the root form at the first word lengths (8-bit table root, 2 fractional bits of `a`) gave 13.0 million, and the swept word lengths gave 10.85 million with one fractional bit of `a` and 10.96 million with the integer `a` that is built. A coarser angle distance on top of them measured +0.24 dB for 256-QAM in pMAP, above its former +0.23 dB, and a 10-bit metric, which would change the reset bank, was only screened at 5x10^4 symbols. The cells are 82% of the metric. |
 | The block is 28.3 million cells, above the planned 5 to 15 million | The metric array is 21.9 million of it. |
 | 256-QAM misses 0.3 dB against the floating-point BPS in the Euclidean metric (+0.35 dB, pMAP +0.23 dB) | Five candidate rings are kept for area. Seven would give -0.01 dB (Euclidean) and +0.10 dB (pMAP). The requirement's 0.3 dB applies to 16- and 64-QAM, which hold it. |
-| Layout (`make pnr`), equivalence of the routed netlist and the gate-level start from X have not been run on the block | Only the output unit was laid out at 8 lanes. It routed with no DRC and +579 ps of setup slack, with one output hold miss of -2.66 ps at the fast corner that an SDC change since should remove, not yet rerun. |
 | CI has not been timed on two cores since its builds were shared, and it took 2.6 hours there before | On a loaded 8-core machine restricted to two cores, the targets took 783 s (lint), 2,970 s (test), 4,802 s (coverage), 85 s (formal) and 868 s (mutants) before each model was built once and the metric linted in blocks. On eight cores `.ci/run` took 2,857 s (48 minutes) in one run with the lint beside the other targets (lint 255 s, elab 4 s, test 1,221 s, coverage 1,053 s, formal 87 s, mutants 492 s), measured beside another run on two of the cores. |
 | Coverage is measured at 8 lanes only | A 128-lane Verilator build of the top does not finish on a 24 GB machine. The lines and branches are the same at both sizes. |
 | The random-commit test counts slips far from a switch instead of failing on them | At 20 dB, epochs drawn with N = 3 and pMAP slip on their own (6 in 52 commits, also in the model with no commit). Slips within 159 symbols of a switch fail the test. |
-| The RAM wrapper's behavioural array has 23 and 36 entries, and the elaboration check warns that a read could index past the end | The pointers wrap at the depth, and an assertion checks the read address in every test. |
+| The RAM wrapper's behavioural array has 23 and 36 entries, and the elaboration check warns that a read could index past the end | The pointers wrap at the depth, and an assertion checks the read address in every test. For the same reason the equivalence proof of `nc_out` takes an x of the RTL as a free value (`make equiv`). |
+| OpenROAD's own DRC check of the final layouts reports 3 spacing items in `nc_metric_cell` and 103 in `nc_metric_lane` where the router reports none | Corner, end-of-line and spacing items on M1 to M5, none at a pin. The same check reports 5 items on the flow's own example design after OpenROAD's router, so the items are not taken as violations, but they have not been explained. The other units were not put through that check. |
+| The SDC gives the virtual port clock 150 ps of insertion at both corners, which does not match every unit's own clock tree | The ports of the inner units therefore get hold buffers in their layouts (33,862 at the inputs of `nc_window`, whose tree is about 400 ps at WC, about 5% of its area), and each unit sets its own hold margin. The layouts meet with them. |
 | The CORDIC keeps two fractional bits, and its angle error grows to about 30 counts below a magnitude of 40 | It matters only for the inner rings of 256-QAM, and the 256-QAM figures above include it. |
 
 ## Layout
