@@ -196,7 +196,8 @@ Results
 -------
 
 The figures of coverage, formal proofs and mutants below come from one run of
-``.ci/run`` on a clean clone, at 8 lanes, on a machine with 8 cores.
+``.ci/run`` on a clean clone, at 8 lanes, on six cores of an 8-core machine
+while a second run used the other two.
 
 .. list-table::
    :header-rows: 1
@@ -207,13 +208,13 @@ The figures of coverage, formal proofs and mutants below come from one run of
    * - ``make coverage``
      - 16 runs merged, 100% of lines and 100% of branches over all files,
        80 of 80 cover points hit
-     - 1053 s
+     - 737 s
    * - ``make formal``
      - 8 of 8 tasks passed (4 proofs by k-induction, 4 cover tasks)
-     - 87 s
+     - 46 s
    * - ``make mutants``
      - 30 mutants: 25 killed, 4 proved equivalent by eqy, 1 waived
-     - 492 s
+     - 200 s
 
 Mutants m07 and m08 widen a slice beyond its field, m13 moves a clamp to a
 value where both forms agree, and m24 only gates the RAM wrapper's

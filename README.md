@@ -54,6 +54,16 @@ every unit in `doc/specification.rst`, the review of the plan in
 `doc/testplan.rst` and the sign-off checks in `doc/signoff.rst`. The C
 register header is `sw/nc_regs.h`.
 
+## Release
+
+This is release 1.0. The block has every feature of its requirements. It
+passes lint, elaboration, the tests, coverage, the formal proofs and the
+mutants in CI, and full-size synthesis (`make synth`), layout (`make pnr`),
+equivalence of the routed netlists (`make equiv`) and the gate-level runs
+(`make gls`) outside it, with the results below. The known issues at the end
+are aims and limits of the checks that remain open. None of them loses,
+duplicates or corrupts data or hangs the block.
+
 ## Building and testing
 
 | command | what it does |
@@ -174,7 +184,7 @@ model (380 beats, epochs 0 and 1 on both polarizations).
 | The metric is 10.96 million cells per polarization (`make synth`), above the aim of half its former 19.3 million (9.7 million) | Two sizings were synthesized: the root form at the first word lengths (8-bit table root, 2 fractional bits of `a`) gave 13.0 million, and the swept word lengths gave 10.85 million with one fractional bit of `a` and 10.96 million with the integer `a` that is built. A coarser angle distance on top of them measured +0.24 dB for 256-QAM in pMAP, above its former +0.23 dB, and a 10-bit metric, which would change the reset bank, was only screened at 5x10^4 symbols. The cells are 82% of the metric. |
 | The block is 28.3 million cells, above the planned 5 to 15 million | The metric array is 21.9 million of it. |
 | 256-QAM misses 0.3 dB against the floating-point BPS in the Euclidean metric (+0.35 dB, pMAP +0.23 dB) | Five candidate rings are kept for area. Seven would give -0.01 dB (Euclidean) and +0.10 dB (pMAP). The requirement's 0.3 dB applies to 16- and 64-QAM, which hold it. |
-| CI has not been timed on two cores since its builds were shared, and it took 2.6 hours there before | On a loaded 8-core machine restricted to two cores, the targets took 783 s (lint), 2,970 s (test), 4,802 s (coverage), 85 s (formal) and 868 s (mutants) before each model was built once and the metric linted in blocks. On eight cores `.ci/run` took 2,857 s (48 minutes) in one run with the lint beside the other targets (lint 255 s, elab 4 s, test 1,221 s, coverage 1,053 s, formal 87 s, mutants 492 s), measured beside another run on two of the cores. |
+| CI takes 66 minutes on two cores, above the 60 asked there, and 35 minutes on six, above the aims of ten minutes for lint, elab and test and half an hour for all six targets | On a clean clone, `.ci/run` passed in 3,987 s restricted to two cores (lint 240 s beside the others, elab 8, test 2,293, coverage 1,060, formal 87, mutants 539), and in 2,089 s on the other six cores of the machine at the same time (lint 174, elab 6, test 1,100, coverage 737, formal 46, mutants 200). No eight-core run was made after the changes. The same two cores took 4,667 s before this round (mutants 1,054 s) and about 2.6 hours before the models were shared. Nearly all of the test time is the simulator: a compiled model with concurrent assertions under cocotb runs in a slower form, about 60 times slower than without them (`tools/README.rst`), and the tests keep their assertions. Replaying each test's recorded inputs in a testbench without cocotb, with the assertions on, would keep the faster form. It has not been built. |
 | Coverage is measured at 8 lanes only | A 128-lane Verilator build of the top does not finish on a 24 GB machine. The lines and branches are the same at both sizes. |
 | The random-commit test counts slips far from a switch instead of failing on them | At 20 dB, epochs drawn with N = 3 and pMAP slip on their own (6 in 52 commits, also in the model with no commit). Slips within 159 symbols of a switch fail the test. |
 | The RAM wrapper's behavioural array has 23 and 36 entries, and the elaboration check warns that a read could index past the end | The pointers wrap at the depth, and an assertion checks the read address in every test. For the same reason the equivalence proof of `nc_out` takes an x of the RTL as a free value (`make equiv`). |
