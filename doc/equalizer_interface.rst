@@ -63,9 +63,10 @@ the centre spike, the staged taps and the snapshot to zero, and the staging
 copy and both banks to their defaults, and makes bank 0 active. A beat that
 entered before the reset never leaves the block.
 
-The first cycle after reset is the first cycle whose opening edge saw
-``i_rst_n`` high. A beat with ``i_valid`` high in that cycle is accepted and
-leaves ``LATENCY`` cycles later. ``o_pready`` is low during reset and in the
+The first cycle after reset is the cycle that follows the last clock edge at
+which ``i_rst_n`` is low. A beat with ``i_valid`` high in that cycle is sampled
+at its closing edge, accepted, and leaves ``LATENCY`` cycles later with the
+centre spike applied. ``o_pready`` is low during reset and in the
 first cycle after it, and high at all other times, so a transfer whose setup
 phase falls in the first cycle after reset completes in the next cycle without
 a wait state. A commit or tap command in that access is accepted.
@@ -128,7 +129,7 @@ offset            name                 access  reset         content
 0x108             R2                   RW      0x000076CD    CMA radius squared
 0x10C             MU                   RW      0x00080A0A    step-size shifts and leak
 0x110             ERRSH                RW      0x00000C0C    error shifts
-0x114             FREQ_CTRL            RW      0x00000004    frequency averaging and hold
+0x114             FREQ_CTRL            RW      0x00000054    frequency averaging, scaling and hold
 0x118             LOS_THR              RW      0x00000400    loss-of-signal threshold
 0x200+4i          TAP_STAGE[i]         RW      0             staged tap component ``i``, i = 0..119
 0x400+4i          TAP_SNAP[i]          RO      0             snapshot of component ``i``, i = 0..119
@@ -173,7 +174,8 @@ ERRSH          4:0    ERRSH_CMA     error shift in CMA
 ERRSH          12:8   ERRSH_RDE     error shift in RDE
 ERRSH          20:16  ERRSH_DD      error shift in DD
 FREQ_CTRL      3:0    FAVG          averaging shift of the frequency estimate
-FREQ_CTRL      8      FHOLD         1 holds ``F``
+FREQ_CTRL      7:4    ZSH           input scaling shift of the frequency estimate
+FREQ_CTRL      8      FHOLD         1 holds ``F`` and its averaging register
 LOS_THR        23:0   THR           input power threshold of loss of signal
 TAP_STAGE[i]   23:0   VALUE         staged accumulator component, two's complement
 TAP_SNAP[i]    23:0   VALUE         captured accumulator component, sign-extended
@@ -186,6 +188,12 @@ symbols with a clamped component, and ACC_SAT_COUNT the updates that counted
 an accumulator saturation. Each counter and each sticky flag includes an event
 no later than four cycles after the event is seen at the output or the update
 lands. COMMIT_COUNT and REFUSE_COUNT count from the end of the access cycle.
+A clear wins over an event counted at the end of the same cycle, and an event
+that sets a sticky flag wins over a write of 1 to ERRORS in the same cycle.
+Whether an event seen less than four cycles before a clear is counted is not
+specified, so software reads counters around a clear only after the traffic
+has stopped for four cycles. CTRL.CLEAR also wins over an EPM update at the
+end of its access cycle.
 The staged taps and snapshot keep their values across commits.
 
 Commits

@@ -79,7 +79,8 @@ Taps read by a beat
 
 A beat entering in cycle ``e`` uses the accumulators as they stand at the start
 of cycle ``e + TAP_READ``, with ``TAP_READ = -1``, that is after every change
-made at the end of cycle ``e - 2`` or earlier.
+made at the end of cycle ``e - 2`` or earlier. A beat that enters in the first
+cycle after reset, or in the cycle after that, uses the centre spike.
 
 Adaptation error
 ----------------
@@ -174,25 +175,33 @@ Frequency estimate
 
 Each valid beat whose bank has ``FHOLD = 0`` updates the estimate of each
 polarization from the filter outputs of its search lanes, before any
-derotation. For ``k = S0+1 .. S1``:
+derotation. A beat whose bank has ``FHOLD = 1`` changes neither the averaging
+register nor ``F``. For ``k = S0+1 .. S1``:
 
 ==========  ================================================================
 step        value per component
 ==========  ================================================================
 ``z``       ``y[k] * conj(y[k-1])``: ``(yi[k]*yi[k-1] + yq[k]*yq[k-1])``,
             ``(yq[k]*yi[k-1] - yi[k]*yq[k-1])``
-``z1``      ``rnd(z, 5)``
+``z1``      ``sat(rnd(z, ZSH), 13)``
 ``z2``      ``rnd(z1^2, 10)``: ``rnd(z1i^2 - z1q^2, 10)``, ``rnd(2*z1i*z1q, 10)``
 ``z4``      ``rnd(z2^2, 10)``, formed as ``z2`` from ``z1``
 ``sum``     the sum of ``z4`` over the lanes
 ==========  ================================================================
 
-The averaging register, complex and 28 bits per component, then takes
-``acc = acc + ((sum - acc) >> FAVG)``, with the 4-bit ``FAVG`` of the bank.
-``F`` becomes the angle of ``acc`` from a 16-iteration CORDIC, with 65,536
-counts to a turn, taken as a signed 16-bit value:
+The eighth power of the input spans far more than the word lengths hold, so
+the 4-bit ``ZSH`` of the bank scales ``z`` to the signal level. It is chosen so
+that the mean of ``|y|^2 / 2^ZSH`` is near 700: 5 for 16-QAM at ``G = 48``
+(mean ``|y|^2`` of 23,040) and 3 for QPSK at ``G = 48`` (4,608).
 
-1. ``(x, y) = (acc_re, acc_im)``. If both are zero the angle is 0. If
+The averaging register is complex, 42 bits per component, and takes
+``acc = acc - (acc >> FAVG) + sum`` with the 4-bit ``FAVG`` of the bank, so
+that it holds ``2^FAVG`` times the running mean without losing the fraction.
+``F`` becomes the angle of ``m = acc >> FAVG`` (28 bits per component) from a
+16-iteration CORDIC, with 65,536 counts to a turn, taken as a signed 16-bit
+value:
+
+1. ``(x, y) = (m_re, m_im)``. If both are zero the angle is 0. If
    ``x < 0``, ``(x, y) = (-x, -y)`` and ``z = 32768``, otherwise ``z = 0``.
 2. For ``i = 0 .. 15``: if ``y >= 0``, ``(x, y, z) = (x + (y >> i),
    y - (x >> i), z + a_i)``, otherwise ``(x - (y >> i), y + (x >> i),
@@ -325,7 +334,8 @@ field             default    use
 ``ERRSH_RDE``     12         error shift in RDE
 ``ERRSH_DD``      0          error shift in DD
 ``FAVG``          4          averaging shift of the frequency estimate
-``FHOLD``         0          hold ``F``
+``ZSH``           5          input scaling shift of the frequency estimate
+``FHOLD``         0          hold ``F`` and its averaging register
 ``LOS_THR``       1024       loss-of-signal power threshold
 ================  =========  ====================================================
 

@@ -65,16 +65,17 @@ package nc_eq_pkg;
   localparam int REL_W = 6;
 
   // frequency estimate
-  localparam int DIFF_W = 2 * SYM_W;
-  localparam int Z1_SHIFT = 5;
+  localparam int DIFF_W = 2 * SYM_W + 1;
+  localparam int ZSH_W = 4;
   localparam int Z1_W = 13;
   localparam int Z2_SHIFT = 10;
   localparam int Z2_W = 16;
   localparam int Z4_SHIFT = 10;
   localparam int Z4_W = 22;
   localparam int FSUM_W = Z4_W + 5;
-  localparam int FACC_W = FSUM_W + 1;
   localparam int FAVG_W = 4;
+  localparam int FACC_W = FSUM_W + (1 << FAVG_W) - 1;
+  localparam int FMEAN_W = FSUM_W + 1;
   localparam int FCORDIC_ITER = 16;
 
   // rings of the formats, in units of the squared grid step
@@ -142,6 +143,7 @@ package nc_eq_pkg;
     logic [SHIFT_W-1:0] errsh_rde;
     logic [SHIFT_W-1:0] errsh_dd;
     logic [FAVG_W-1:0] favg;
+    logic [ZSH_W-1:0] zsh;
     logic fhold;
     logic [LOS_W-1:0] los_thr;
   } eq_bank_t;
@@ -252,6 +254,7 @@ package nc_eq_pkg;
     bank.errsh_rde = SHIFT_W'(12);
     bank.errsh_dd = SHIFT_W'(0);
     bank.favg = FAVG_W'(4);
+    bank.zsh = ZSH_W'(5);
     bank.fhold = 1'b0;
     bank.los_thr = LOS_W'(1024);
     return bank;
