@@ -7,3 +7,7 @@ lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 // The tag check of nc_metric looks back over all twelve stages, which costs
 // little because the tag is eleven bits wide.
 lint_off -rule TICKCOUNT -file "*/nc_metric.sv"
+
+// The equalizer's register port serves every access alike, so its APB
+// protection input is not read.
+lint_off -rule UNUSEDSIGNAL -file "*/nc_eq_csr.sv" -match "*'i_pprot'*"
