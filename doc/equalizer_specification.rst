@@ -248,8 +248,8 @@ therefore first sees the update of the beat of cycle ``e`` when
 with ``MU`` the step-size shift of the beat's mode (``MU_CMA``, ``MU_RDE`` or
 ``MU_DD``, 0 to 31) and ``L = rs(h_prev, LEAK)`` for ``LEAK`` from 1 to 31, or
 ``L = 0`` for ``LEAK = 0``. ``h_prev`` is the value of the component before
-its latest change, so the leak of an update acts on the accumulator as it
-stood one update earlier. After reset, and after a load, centre or orthogonal
+the latest update applied to it, whether or not that update changed it, so the
+leak of an update acts on the accumulator as it stood one update earlier. After reset, and after a load, centre or orthogonal
 restart, ``h_prev`` equals ``h``. An update in which the unclamped value of at
 least one component lies outside the range counts as one accumulator
 saturation.
