@@ -301,7 +301,9 @@ Error power monitor
 For each valid beat and polarization, ``P = (sum over the adaptation lanes of
 ei^2 + eq^2) >> log2(ADAPT_LANES)``, and the monitor takes
 ``EPM = EPM + ((P - EPM) >> 8)``. It is 28 bits, unsigned, and cleared by
-reset. It runs for every valid beat, frozen or suspended ones included.
+reset. It runs for every valid beat, frozen or suspended ones included. The
+update of the beat of cycle ``e`` is made at the end of cycle ``e + 34``, and a
+clear in the same cycle wins over it.
 
 Settings and banks
 ------------------
