@@ -4,6 +4,11 @@ JOBS ?= $(shell nproc)
 
 TOP = nc_top
 FILELIST = rtl/nc_top.f
+
+# the equalizer, a block of its own with its own top and file list
+EQ_TOP = nc_eq_top
+EQ_FILELIST = rtl/nc_eq_top.f
+
 SHIPPED_LANES = 128 8
 SDC = syn/nc_top.sdc
 
@@ -40,7 +45,12 @@ VERILATOR_WAIVERS = rtl/lint/verilator.vlt
 SLANG_WAIVERS = rtl/lint/slang.f
 
 # the long top-level runs first, the short unit runs fill the end
-TEST_DIRS = dv/tests/top $(sort $(wildcard dv/tests/unit/*/))
+NC_UNIT_DIRS = dv/tests/unit/metric dv/tests/unit/unwrap dv/tests/unit/window
+EQ_TEST_DIRS = $(wildcard dv/tests/eq_top) $(wildcard dv/tests/unit/eq_*)
+TEST_DIRS = dv/tests/top $(EQ_TEST_DIRS) $(NC_UNIT_DIRS)
+
+# coverage is counted on Neath-CPR's file list
+COVERAGE_DIRS = dv/tests/top $(NC_UNIT_DIRS)
 MODEL_TESTS = dv/model/tests
 
 include tools/tools.mk
@@ -57,12 +67,13 @@ RTL_WORDS = $(RTL_PACKAGES) $(RTL_MODULES)
 RTL_TOPS = $(basename $(notdir $(RTL_MODULES)))
 endif
 
-.PHONY: all lint elab test sweep synth pnr pnr-report versions clean
+.PHONY: all lint elab test sweep eq-sweep eq-targets synth pnr pnr-report versions clean
 
 all: lint elab test
 
 # one target per tool and build, so that make -j runs them side by side
-LINT_BUILDS = $(foreach lanes,$(SHIPPED_LANES),$(addsuffix .$(lanes),$(RTL_TOPS)))
+LINT_TOPS = $(RTL_TOPS) $(if $(wildcard $(EQ_FILELIST)),$(EQ_TOP))
+LINT_BUILDS = $(foreach lanes,$(SHIPPED_LANES),$(addsuffix .$(lanes),$(LINT_TOPS)))
 LINT_TARGETS = $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
 
 lint: $(LINT_TARGETS)
@@ -73,21 +84,29 @@ lint: $(LINT_TARGETS)
 # of a flat one. Verilator needs --cc for that and writes C++, which is dropped.
 # Optimization stays off, because it deletes dead logic and any loop in it
 # before the loop could be reported.
-LINT_BLOCKS = nc_metric_lane nc_metric_cell
+LINT_BLOCKS_nc_top = nc_metric_lane nc_metric_cell
+LINT_BLOCKS_nc_eq_top = nc_eq_fir_lane
+LINT_WORDS_nc_eq_top = -f $(EQ_FILELIST)
+lint_words = $(or $(LINT_WORDS_$(1)),$(RTL_WORDS))
+
+comma = ,
+EQ_ELAB = echo "elab $(EQ_TOP)$(comma) $$lanes lanes"; \
+	$(ELAB_CHECK) --top $(EQ_TOP) -D NC_LANES=$$lanes -f $(EQ_FILELIST) || failed=$$((failed + 1));
 
 lint-verilator-%:
 	@echo "verilator lint $(basename $*), $(subst .,,$(suffix $*)) lanes"
 	@rm -rf $(BUILD)/lint/$* && mkdir -p $(BUILD)/lint/$*
-	@{ echo '`verilator_config'; $(foreach block,$(LINT_BLOCKS),echo 'hier_block -module "$(block)"';) } \
+	@{ echo '`verilator_config'; $(foreach block,$(LINT_BLOCKS_$(basename $*)),echo 'hier_block -module "$(block)"';) } \
 	  > $(BUILD)/lint/$*/blocks.vlt
 	@verilator --cc --hierarchical -O0 -Wall --quiet --Mdir $(BUILD)/lint/$* --top-module $(basename $*) \
-	  -DNC_LANES=$(subst .,,$(suffix $*)) $(VERILATOR_WAIVERS) $(BUILD)/lint/$*/blocks.vlt $(RTL_WORDS)
+	  -DNC_LANES=$(subst .,,$(suffix $*)) $(VERILATOR_WAIVERS) $(BUILD)/lint/$*/blocks.vlt \
+	  $(call lint_words,$(basename $*))
 	@rm -rf $(BUILD)/lint/$*
 
 lint-slang-%:
 	@echo "slang lint $(basename $*), $(subst .,,$(suffix $*)) lanes"
 	@slang --quiet -Wextra -Werror --top $(basename $*) \
-	  -DNC_LANES=$(subst .,,$(suffix $*)) -f $(SLANG_WAIVERS) $(RTL_WORDS)
+	  -DNC_LANES=$(subst .,,$(suffix $*)) -f $(SLANG_WAIVERS) $(call lint_words,$(basename $*))
 
 elab:
 	@failed=0; \
@@ -96,6 +115,7 @@ elab:
 	    echo "elab $$top, $$lanes lanes"; \
 	    $(ELAB_CHECK) --top $$top -D NC_LANES=$$lanes $(RTL_WORDS) || failed=$$((failed + 1)); \
 	  done; \
+	  $(if $(wildcard $(EQ_FILELIST)),$(EQ_ELAB)) \
 	done; \
 	echo "elab: $$failed failed"; \
 	test $$failed -eq 0
@@ -105,6 +125,13 @@ test:
 
 sweep:
 	PYTHONPATH=dv/model $(PYTHON) -m ncmodel.sweep
+
+# the equalizer's word-length sweep and its model targets, outside CI
+eq-sweep:
+	PYTHONPATH=dv/model $(PYTHON) -m eqmodel.sweep
+
+eq-targets:
+	PYTHONPATH=dv/model $(PYTHON) -m eqmodel.targets
 
 synth:
 	@mkdir -p $(BUILD)/synth

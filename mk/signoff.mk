@@ -17,11 +17,18 @@ formal:
 	$(PYTHON) dv/formal/run.py --build $(BUILD)/formal --jobs $(SIGNOFF_JOBS) || status=$$?; \
 	echo "formal: $$(($$(date +%s) - start)) s"; exit $$status
 
+# Neath-CPR's table, then the equalizer's once it has one
+MUTANT_BLOCKS = nc $(if $(wildcard dv/mutants/eq_mutants.csv),eq)
+
 mutants:
 	@start=$$(date +%s); status=0; \
-	SIM_MODELS=$(abspath $(BUILD)/mutants/models) $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(SIGNOFF_JOBS) || status=$$?; \
+	for block in $(MUTANT_BLOCKS); do \
+	  SIM_MODELS=$(abspath $(BUILD)/mutants/models) $(PYTHON) dv/mutants/run.py --block $$block \
+	    --build $(BUILD)/mutants/$$block --jobs $(SIGNOFF_JOBS) || status=1; \
+	done; \
 	echo "mutants: $$(($$(date +%s) - start)) s"; exit $$status
 
 # adds the share of newly committed RTL files to the table, never rewrites a row
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py --append
+	$(PYTHON) dv/mutants/draw.py --block eq --append

@@ -12,7 +12,6 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parent.parent
-TABLE = HERE / "mutants.csv"
 SOURCE = HERE / "random_source.bin"
 TOTAL = 30
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
@@ -35,6 +34,25 @@ TESTS = {
     "nc_csr": "top:test_commit_small",
 }
 DEFAULT_TEST = "top:test_top_stream"
+
+# the equalizer has a table of its own, drawn from its own files
+EQ_TESTS = {
+    "nc_eq_fir": "eq_top:test_eq_stream",
+    "nc_eq_fir_lane": "eq_top:test_eq_stream",
+    "nc_eq_freq": "unit/eq_err:test_eq_err",
+    "nc_eq_search": "unit/eq_err:test_eq_err",
+    "nc_eq_err": "unit/eq_err:test_eq_err",
+    "nc_eq_csr": "eq_top:test_eq_registers",
+}
+EQ_DEFAULT_TEST = "eq_top:test_eq_stream"
+EQ_UNITS = {}
+
+BLOCKS = {
+    "nc": {"table": HERE / "mutants.csv", "files": re.compile(r"rtl/nc_(?!eq_)[^/]+\.sv"),
+           "tests": TESTS, "default_test": DEFAULT_TEST, "units": None, "prefix": "m"},
+    "eq": {"table": HERE / "eq_mutants.csv", "files": re.compile(r"rtl/nc_eq_[^/]+\.sv"),
+           "tests": EQ_TESTS, "default_test": EQ_DEFAULT_TEST, "units": EQ_UNITS, "prefix": "e"},
+}
 
 # unit that owns each file
 UNITS = {
@@ -306,6 +324,13 @@ def mutable_lines(text):
     return result
 
 
+def unit_of(stem, block):
+    if block["units"] is None:
+        return UNITS.get(stem, stem)
+    # a sub-module file rtl/nc_eq_<unit>_<part>.sv belongs to nc_eq_<unit>
+    return block["units"].get(stem, "_".join(stem.split("_")[:3]))
+
+
 def classify(text):
     # loop indices such as [bank] or [beat+1] say nothing about the logic, so they are dropped
     code = re.sub(r"\[\s*[a-z]\w*\s*([-+]\s*\d+\s*)?\]", "", text.split("//")[0])
@@ -332,7 +357,7 @@ def shuf(items, count, offset):
     return out.split()
 
 
-def read_table():
+def read_table(TABLE):
     rows, comments = [], []
     if not TABLE.exists():
         return rows, comments
@@ -348,9 +373,12 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--append", action="store_true", help="add the draw to mutants.csv")
     parser.add_argument("--rev", default="HEAD", help="commit whose RTL is drawn from")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="nc", help="table to draw for")
     args = parser.parse_args()
+    block = BLOCKS[args.block]
+    TABLE = block["table"]
 
-    rows, comments = read_table()
+    rows, comments = read_table(TABLE)
     # A line counts as drawn over when its text was in the file at a draw that covered the file.
     # Lines that a rewrite brings in have had no draw yet, so they are drawn like a new file.
     drawn = {}
@@ -362,9 +390,10 @@ def main():
                 drawn.setdefault(path, set()).update(code.strip() for code in text.splitlines())
 
     committed = [p for p in git("ls-tree", "-r", "--name-only", args.rev, "rtl/").split()
-                 if re.fullmatch(r"rtl/[^/]+\.sv", p)]
+                 if block["files"].fullmatch(p)]
     committed_text = {p: git("show", f"{args.rev}:{p}") for p in committed}
-    tree = sorted(str(p.relative_to(REPO)) for p in (REPO / "rtl").glob("*.sv"))
+    tree = sorted(str(p.relative_to(REPO)) for p in (REPO / "rtl").glob("*.sv")
+                  if block["files"].fullmatch(str(p.relative_to(REPO))))
     tree_text = {p: committed_text.get(p) or (REPO / p).read_text() for p in tree}
 
     def eligible(path, text):
@@ -402,8 +431,9 @@ def main():
     }
 
     # ids of rows that left the table are named in its comments and are not given out again
+    prefix = block["prefix"]
     used = [int(r["id"][1:]) for r in rows]
-    used += [int(n) for c in comments for n in re.findall(r"\bm(\d+)\b", c)]
+    used += [int(n) for c in comments for n in re.findall(rf"\b{prefix}(\d+)\b", c)]
     next_id = 1 + max(used, default=0)
     new_rows = []
     for kind in ("control", "data"):
@@ -416,15 +446,15 @@ def main():
             operator, new_text = options[int(index)].split("\t", 1)
             stem = Path(path).stem
             new_rows.append({
-                "id": f"m{next_id:02d}",
-                "unit": UNITS.get(stem, stem),
+                "id": f"{prefix}{next_id:02d}",
+                "unit": unit_of(stem, block),
                 "file": path,
                 "line": number,
                 "class": kind,
                 "operator": operator,
                 "old": entry[1].strip(),
                 "new": new_text.strip(),
-                "test": TESTS.get(stem, DEFAULT_TEST),
+                "test": block["tests"].get(stem, block["default_test"]),
             })
             next_id += 1
 

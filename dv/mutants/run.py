@@ -23,9 +23,10 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parent.parent
-TABLE = HERE / "mutants.csv"
-WAIVERS = HERE / "waivers.csv"
-EQUIVALENT = HERE / "equivalent.csv"
+BLOCKS = {
+    "nc": {"prefix": "", "filelist": "nc_top.f"},
+    "eq": {"prefix": "eq_", "filelist": "nc_eq_top.f"},
+}
 RUNNER = REPO / "tools" / "cocotb_run.py"
 LANES_DEFINE = "NC_LANES=8"
 MAX_WAIVERS = 2
@@ -203,13 +204,13 @@ def judge(output, sim_dir):
     return "survived", ""
 
 
-def prove_equivalent(row, top, work, pristine):
+def prove_equivalent(row, top, work, pristine, filelist):
     """Run eqy on the unchanged and the mutated copy of one module hierarchy."""
     eqy_dir = work / "eqy"
     eqy_dir.mkdir(parents=True, exist_ok=True)
 
     def sources(root):
-        words = [w for w in (REPO / "rtl" / "nc_top.f").read_text().split() if w.endswith(".sv")]
+        words = [w for w in (REPO / "rtl" / filelist).read_text().split() if w.endswith(".sv")]
         return " ".join(str(root / Path(w).name) for w in words)
 
     options = f"--ignore-assertions -D SYNTHESIS -D {LANES_DEFINE}"
@@ -239,7 +240,12 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=float, default=600, help="wall-clock seconds per run")
     parser.add_argument("--only", nargs="*", default=[], help="mutant ids")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="nc", help="table to run")
     args = parser.parse_args()
+    block = BLOCKS[args.block]
+    table = HERE / f"{block['prefix']}mutants.csv"
+    waiver_file = HERE / f"{block['prefix']}waivers.csv"
+    equivalent_file = HERE / f"{block['prefix']}equivalent.csv"
     for number in (signal.SIGINT, signal.SIGTERM):
         signal.signal(number, stop_runs)
 
@@ -247,12 +253,12 @@ def main():
     if build.exists():
         shutil.rmtree(build)
     build.mkdir(parents=True)
-    rows = [r for r in read_csv(TABLE) if not args.only or r["id"] in args.only]
+    rows = [r for r in read_csv(table) if not args.only or r["id"] in args.only]
     if not rows:
         print("mutants: the table has no rows")
         return 1
-    waivers = {w["id"]: w["reason"] for w in read_csv(WAIVERS)}
-    equivalent = {e["id"]: e["top"] for e in read_csv(EQUIVALENT)}
+    waivers = {w["id"]: w["reason"] for w in read_csv(waiver_file)}
+    equivalent = {e["id"]: e["top"] for e in read_csv(equivalent_file)}
     if len(waivers) > MAX_WAIVERS:
         print(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
         return 1
@@ -273,7 +279,8 @@ def main():
             return ("gone", "line not found in the RTL"), 0.0
         (state, detail), seconds = simulate(runs[row["test"]], rtl_copy, work, args.timeout)
         if state == "survived" and row["id"] in equivalent:
-            proved, extra = prove_equivalent(row, equivalent[row["id"]], work, pristine)
+            proved, extra = prove_equivalent(row, equivalent[row["id"]], work, pristine,
+                                             block["filelist"])
             seconds += extra
             state, detail = ("equivalent", f"eqy on {equivalent[row['id']]}") if proved else (
                 "survived", f"eqy did not prove {equivalent[row['id']]} equal, see {work}/eqy")
@@ -281,7 +288,7 @@ def main():
 
     # the slow top-level tests start first, unchanged RTL and mutants together
     def weight(spec):
-        return 0 if spec.startswith("top:test_commit") else 1 if spec.startswith("top:") else 2
+        return 0 if spec.startswith("top:test_commit") else 1 if "top:" in spec else 2
 
     start = time.monotonic()
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
