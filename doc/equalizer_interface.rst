@@ -127,9 +127,9 @@ offset            name                 access  reset         content
 0x100             MODE                 RW      0x00050010    mode, format, freeze, carrier window
 0x104             GRID                 RW      0x00000030    grid step ``G``
 0x108             R2                   RW      0x000076CD    CMA radius squared
-0x10C             MU                   RW      0x00080A0A    step-size shifts and leak
+0x10C             MU                   RW      0x00080606    step-size shifts and leak
 0x110             ERRSH                RW      0x00000C0C    error shifts
-0x114             FREQ_CTRL            RW      0x00000054    frequency averaging, scaling and hold
+0x114             FREQ_CTRL            RW      0x00000058    frequency averaging, scaling and hold
 0x118             LOS_THR              RW      0x00000400    loss-of-signal threshold
 0x200+4i          TAP_STAGE[i]         RW      0             staged tap component ``i``, i = 0..119
 0x400+4i          TAP_SNAP[i]          RO      0             snapshot of component ``i``, i = 0..119

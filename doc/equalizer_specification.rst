@@ -215,7 +215,7 @@ The angle of the fourth power is four times the phase step per symbol, and
 units of 2^-18 turn. It covers steps up to an eighth of a turn per symbol.
 
 A beat entering in cycle ``e`` reads ``F`` in cycle ``e + FREQ_READ`` (8). Its
-update writes ``F`` at the end of cycle ``e + FREQ_WRITE`` (21), and its
+update writes ``F`` at the end of cycle ``e + FREQ_WRITE`` (22), and its
 averaging register update is complete before that. A write of ``FREQ_X`` or
 ``FREQ_Y`` over the register port in access cycle ``W`` sets ``F`` at the end
 of cycle ``W + 1``, and where it meets an update in the same cycle the write
@@ -328,14 +328,14 @@ field             default    use
 ``CAR_N``         5          window half-length of the carrier search
 ``G``             48         grid step, output units
 ``R2``            30413      CMA radius squared, ``13.2 * 48^2``
-``MU_CMA``        10         step-size shift in CMA
-``MU_RDE``        10         step-size shift in RDE
+``MU_CMA``        6          step-size shift in CMA
+``MU_RDE``        6          step-size shift in RDE
 ``MU_DD``         8          step-size shift in DD
 ``LEAK``          0          leak shift, 0 for none
 ``ERRSH_CMA``     12         error shift in CMA
 ``ERRSH_RDE``     12         error shift in RDE
 ``ERRSH_DD``      0          error shift in DD
-``FAVG``          4          averaging shift of the frequency estimate
+``FAVG``          8          averaging shift of the frequency estimate
 ``ZSH``           5          input scaling shift of the frequency estimate
 ``FHOLD``         0          hold ``F`` and its averaging register
 ``LOS_THR``       1024       loss-of-signal power threshold

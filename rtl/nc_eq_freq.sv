@@ -18,17 +18,14 @@ module nc_eq_freq
   localparam int Z_W = DIFF_W;
   localparam int Z_ROUND_W = Z_W + 1;
 
-  // z2 reaches +2^15 when both components of z1 saturate at -4096, one more
-  // bit than the package's Z2_W
-  localparam int Z2_FULL_W = Z2_W + 1;
-
   localparam int SQ1_W = 2 * Z1_W + 1;
-  localparam int SQ2_W = 2 * Z2_FULL_W + 1;
+  localparam int SQ2_W = 2 * Z2_W + 1;
+  localparam int Z4_RAW_W = Z4_W + 1;
   localparam int LOOP_W = FACC_W + 1;
 
   localparam int CORDIC_W = FMEAN_W + 2;
   localparam int CORDIC_STAGES = 7;
-  localparam int FRONT_STAGES = 5;
+  localparam int FRONT_STAGES = 6;
   localparam int ACC_STAGE = FRONT_STAGES;
   localparam int LAST_STAGE = ACC_STAGE + 1 + CORDIC_STAGES;
   localparam int LAST_CORDIC = CORDIC_STAGES;
@@ -84,10 +81,12 @@ module nc_eq_freq
   logic signed [     Z1_W-1:0] z1_q_r      [                 DIFFS];
   logic signed [       Z1_W:0] z1_sum_r    [                 DIFFS];
   logic signed [       Z1_W:0] z1_diff_r   [                 DIFFS];
-  logic signed [Z2_FULL_W-1:0] z2_i_r      [                 DIFFS];
-  logic signed [Z2_FULL_W-1:0] z2_q_r      [                 DIFFS];
-  logic signed [  Z2_FULL_W:0] z2_sum_r    [                 DIFFS];
-  logic signed [  Z2_FULL_W:0] z2_diff_r   [                 DIFFS];
+  logic signed [     Z2_W-1:0] z2_i_r      [                 DIFFS];
+  logic signed [     Z2_W-1:0] z2_q_r      [                 DIFFS];
+  logic signed [       Z2_W:0] z2_sum_r    [                 DIFFS];
+  logic signed [       Z2_W:0] z2_diff_r   [                 DIFFS];
+  logic signed [ Z4_RAW_W-1:0] z4_raw_i_r  [                 DIFFS];
+  logic signed [ Z4_RAW_W-1:0] z4_raw_q_r  [                 DIFFS];
   logic signed [     Z4_W-1:0] z4_i_r      [                 DIFFS];
   logic signed [     Z4_W-1:0] z4_q_r      [                 DIFFS];
   logic signed [    SQ2_W-1:0] z4_i_wide   [                 DIFFS];
@@ -142,8 +141,8 @@ module nc_eq_freq
     logic signed [    SQ1_W-1:0] sq1_im;
     logic signed [    SQ2_W-1:0] sq2_re;
     logic signed [    SQ2_W-1:0] sq2_im;
-    logic signed [Z2_FULL_W-1:0] z2_i;
-    logic signed [Z2_FULL_W-1:0] z2_q;
+    logic signed [     Z2_W-1:0] z2_i;
+    logic signed [     Z2_W-1:0] z2_q;
 
     assign cur_i  = i_sym_i[lane+1];
     assign cur_q  = i_sym_q[lane+1];
@@ -180,14 +179,22 @@ module nc_eq_freq
     always_comb begin
       sq1_re = SQ1_W'(z1_sum_r[lane] * z1_diff_r[lane]);
       sq1_im = SQ1_W'(z1_i_r[lane] * z1_q_r[lane]) <<< 1;
-      z2_i   = Z2_FULL_W'((sq1_re + SQ1_W'(1 << (Z2_SHIFT - 1))) >>> Z2_SHIFT);
-      z2_q   = Z2_FULL_W'((sq1_im + SQ1_W'(1 << (Z2_SHIFT - 1))) >>> Z2_SHIFT);
+      z2_i   = Z2_W'((sq1_re + SQ1_W'(1 << (Z2_SHIFT - 1))) >>> Z2_SHIFT);
+      z2_q   = Z2_W'((sq1_im + SQ1_W'(1 << (Z2_SHIFT - 1))) >>> Z2_SHIFT);
       sq2_re = SQ2_W'(z2_sum_r[lane] * z2_diff_r[lane]);
       sq2_im = SQ2_W'(z2_i_r[lane] * z2_q_r[lane]) <<< 1;
     end
 
     assign z4_i_wide[lane] = (sq2_re + SQ2_W'(1 << (Z4_SHIFT - 1))) >>> Z4_SHIFT;
     assign z4_q_wide[lane] = (sq2_im + SQ2_W'(1 << (Z4_SHIFT - 1))) >>> Z4_SHIFT;
+
+    // The z4 products are registered one bit above the rounding position and
+    // rounded in the next stage, because the product and the rounding add do
+    // not fit one cycle. Rounding by one bit there equals rnd(z2^2, Z4_SHIFT).
+    always_ff @(posedge i_clk) begin
+      z4_raw_i_r[lane] <= Z4_RAW_W'(sq2_re >>> (Z4_SHIFT - 1));
+      z4_raw_q_r[lane] <= Z4_RAW_W'(sq2_im >>> (Z4_SHIFT - 1));
+    end
 
     always_ff @(posedge i_clk) begin
       z1_i_r[lane]    <= z1_i;
@@ -196,10 +203,10 @@ module nc_eq_freq
       z1_diff_r[lane] <= (Z1_W + 1)'(z1_i) - (Z1_W + 1)'(z1_q);
       z2_i_r[lane]    <= z2_i;
       z2_q_r[lane]    <= z2_q;
-      z2_sum_r[lane]  <= (Z2_FULL_W + 1)'(z2_i) + (Z2_FULL_W + 1)'(z2_q);
-      z2_diff_r[lane] <= (Z2_FULL_W + 1)'(z2_i) - (Z2_FULL_W + 1)'(z2_q);
-      z4_i_r[lane]    <= Z4_W'(z4_i_wide[lane]);
-      z4_q_r[lane]    <= Z4_W'(z4_q_wide[lane]);
+      z2_sum_r[lane]  <= (Z2_W + 1)'(z2_i) + (Z2_W + 1)'(z2_q);
+      z2_diff_r[lane] <= (Z2_W + 1)'(z2_i) - (Z2_W + 1)'(z2_q);
+      z4_i_r[lane]    <= Z4_W'((z4_raw_i_r[lane] + Z4_RAW_W'(1)) >>> 1);
+      z4_q_r[lane]    <= Z4_W'((z4_raw_q_r[lane] + Z4_RAW_W'(1)) >>> 1);
     end
   end
 

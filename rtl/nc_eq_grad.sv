@@ -72,10 +72,14 @@ module nc_eq_grad
   logic [3:0] valid_r;
   logic [3:0] bank_r;
 
-  logic signed [TERM_W-1:0] term_re_nxt[EQ_FILTERS][EQ_TAPS][ADAPT_LANES];
-  logic signed [TERM_W-1:0] term_im_nxt[EQ_FILTERS][EQ_TAPS][ADAPT_LANES];
-  logic signed [TERM_W-1:0] term_re_r[EQ_FILTERS][EQ_TAPS][ADAPT_LANES];
-  logic signed [TERM_W-1:0] term_im_r[EQ_FILTERS][EQ_TAPS][ADAPT_LANES];
+  logic signed [TERM_W-1:0] re_re_nxt[EQ_FILTERS][EQ_TAPS][ADAPT_LANES];
+  logic signed [TERM_W-1:0] im_im_nxt[EQ_FILTERS][EQ_TAPS][ADAPT_LANES];
+  logic signed [TERM_W-1:0] im_re_nxt[EQ_FILTERS][EQ_TAPS][ADAPT_LANES];
+  logic signed [TERM_W-1:0] re_im_nxt[EQ_FILTERS][EQ_TAPS][ADAPT_LANES];
+  logic signed [TERM_W-1:0] re_re_r[EQ_FILTERS][EQ_TAPS][ADAPT_LANES];
+  logic signed [TERM_W-1:0] im_im_r[EQ_FILTERS][EQ_TAPS][ADAPT_LANES];
+  logic signed [TERM_W-1:0] im_re_r[EQ_FILTERS][EQ_TAPS][ADAPT_LANES];
+  logic signed [TERM_W-1:0] re_im_r[EQ_FILTERS][EQ_TAPS][ADAPT_LANES];
   logic signed [QUAD_W-1:0] quad_re_nxt[EQ_FILTERS][EQ_TAPS][QUADS];
   logic signed [QUAD_W-1:0] quad_im_nxt[EQ_FILTERS][EQ_TAPS][QUADS];
   logic signed [QUAD_W-1:0] quad_re_r[EQ_FILTERS][EQ_TAPS][QUADS];
@@ -160,7 +164,9 @@ module nc_eq_grad
     bank_r <= {bank_r[2:0], i_bank};
   end
 
-  // terms e_a[k] * conj(b[2k+1-n]): (er*br + ei*bi) + j(ei*br - er*bi)
+  // Products of the terms e_a[k] * conj(b[2k+1-n]), (er*br + ei*bi) +
+  // j(ei*br - er*bi). They are registered apart and summed in pairs in the lane
+  // sum, because a product and a pair sum do not fit one cycle.
   always_comb begin
     for (int f = 0; f < EQ_FILTERS; f++) begin
       for (int n = 0; n < EQ_TAPS; n++) begin
@@ -170,16 +176,20 @@ module nc_eq_grad
 
           error = err_r[f/EQ_POLS][k];
           sample = win_r[f%EQ_POLS][2*k+EQ_HIST+1-n];
-          term_re_nxt[f][n][k] = mul(error.re, sample.re) + mul(error.im, sample.im);
-          term_im_nxt[f][n][k] = mul(error.im, sample.re) - mul(error.re, sample.im);
+          re_re_nxt[f][n][k] = mul(error.re, sample.re);
+          im_im_nxt[f][n][k] = mul(error.im, sample.im);
+          im_re_nxt[f][n][k] = mul(error.im, sample.re);
+          re_im_nxt[f][n][k] = mul(error.re, sample.im);
         end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    term_re_r <= term_re_nxt;
-    term_im_r <= term_im_nxt;
+    re_re_r <= re_re_nxt;
+    im_im_r <= im_im_nxt;
+    im_re_r <= im_re_nxt;
+    re_im_r <= re_im_nxt;
   end
 
   // sum over the lanes
@@ -190,8 +200,8 @@ module nc_eq_grad
           quad_re_nxt[f][n][q] = '0;
           quad_im_nxt[f][n][q] = '0;
           for (int k = 4 * q; k < 4 * q + 4 && k < ADAPT_LANES; k++) begin
-            quad_re_nxt[f][n][q] += QUAD_W'(term_re_r[f][n][k]);
-            quad_im_nxt[f][n][q] += QUAD_W'(term_im_r[f][n][k]);
+            quad_re_nxt[f][n][q] += QUAD_W'(re_re_r[f][n][k]) + QUAD_W'(im_im_r[f][n][k]);
+            quad_im_nxt[f][n][q] += QUAD_W'(im_re_r[f][n][k]) - QUAD_W'(re_im_r[f][n][k]);
           end
         end
 

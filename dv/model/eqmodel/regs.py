@@ -44,9 +44,9 @@ RESET_VALUES = {
     MODE: 0x00050010,
     GRID: 0x00000030,
     R2: 0x000076CD,
-    MU: 0x00080A0A,
+    MU: 0x00080606,
     ERRSH: 0x00000C0C,
-    FREQ_CTRL: 0x00000054,
+    FREQ_CTRL: 0x00000058,
     LOS_THR: 0x00000400,
 }
 
@@ -131,14 +131,14 @@ class Bank:
     car_n: int = 5
     grid: int = 48
     r2: int = 30413
-    mu_cma: int = 10
-    mu_rde: int = 10
+    mu_cma: int = 6
+    mu_rde: int = 6
     mu_dd: int = 8
     leak: int = 0
     errsh_cma: int = 12
     errsh_rde: int = 12
     errsh_dd: int = 0
-    favg: int = 4
+    favg: int = 8
     zsh: int = 5
     fhold: int = 0
     los_thr: int = 1024

@@ -459,7 +459,7 @@ def test_register_port():
     assert write(twin, regs.GRID, 0xFFFF_FF77, strb=0x1) == (0, False)
     assert read(twin, regs.GRID) == (0x77, False)
     assert write(twin, regs.MU, 0x1F1F1F1F, strb=0x4) == (0, False)
-    assert read(twin, regs.MU) == (0x001F0A0A, False)
+    assert read(twin, regs.MU) == (0x001F0606, False)
     assert write(twin, regs.FREQ_X, 0xFFFF8001) == (0, False)
     twin.cycle(False)
     assert twin.freq[0] == -32767
