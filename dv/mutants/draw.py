@@ -42,6 +42,8 @@ EQ_TESTS = {
     "nc_eq_freq": "unit/eq_err:test_eq_err",
     "nc_eq_search": "unit/eq_err:test_eq_err",
     "nc_eq_err": "unit/eq_err:test_eq_err",
+    "nc_eq_grad": "eq_top:test_eq_modes",
+    "nc_eq_taps": "eq_top:test_eq_taps",
     "nc_eq_csr": "eq_top:test_eq_registers",
 }
 EQ_DEFAULT_TEST = "eq_top:test_eq_stream"
@@ -454,7 +456,8 @@ def main():
                 "operator": operator,
                 "old": entry[1].strip(),
                 "new": new_text.strip(),
-                "test": block["tests"].get(stem, block["default_test"]),
+                "test": block["tests"].get(stem, block["tests"].get(unit_of(stem, block),
+                                                                    block["default_test"])),
             })
             next_id += 1
 
