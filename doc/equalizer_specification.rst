@@ -215,7 +215,7 @@ The angle of the fourth power is four times the phase step per symbol, and
 units of 2^-18 turn. It covers steps up to an eighth of a turn per symbol.
 
 A beat entering in cycle ``e`` reads ``F`` in cycle ``e + FREQ_READ`` (8). Its
-update writes ``F`` at the end of cycle ``e + FREQ_WRITE`` (22), and its
+update writes ``F`` at the end of cycle ``e + FREQ_WRITE`` (29), and its
 averaging register update is complete before that. A write of ``FREQ_X`` or
 ``FREQ_Y`` over the register port in access cycle ``W`` sets ``F`` at the end
 of cycle ``W + 1``, and where it meets an update in the same cycle the write

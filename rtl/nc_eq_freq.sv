@@ -24,12 +24,10 @@ module nc_eq_freq
   localparam int LOOP_W = FACC_W + 1;
 
   localparam int CORDIC_W = FMEAN_W + 2;
-  localparam int CORDIC_STAGES = 7;
   localparam int FRONT_STAGES = 6;
   localparam int ACC_STAGE = FRONT_STAGES;
-  localparam int LAST_STAGE = ACC_STAGE + 1 + CORDIC_STAGES;
-  localparam int LAST_CORDIC = CORDIC_STAGES;
-  localparam int LAST_ITER = 2 * (CORDIC_STAGES - 1);
+  localparam int LAST_ITER = FCORDIC_ITER - 3;
+  localparam int LAST_STAGE = ACC_STAGE + 2 + LAST_ITER;
   localparam logic [FREQ_W-1:0] HALF_TURN = FREQ_W'(1 << (FREQ_W - 1));
   localparam logic signed [Z1_W-1:0] Z1_MAX = {1'b0, {(Z1_W - 1) {1'b1}}};
   localparam logic signed [Z1_W-1:0] Z1_MIN = {1'b1, {(Z1_W - 1) {1'b0}}};
@@ -62,8 +60,8 @@ module nc_eq_freq
     $error("nc_eq_freq: pipeline depth does not match EQ_FREQ_WRITE");
   end
 
-  if (LAST_ITER + 4 != FCORDIC_ITER) begin : g_check_iterations
-    $error("nc_eq_freq: the last CORDIC stage ends at iteration 15");
+  if (ATAN[FCORDIC_ITER-1] != 0) begin : g_check_iterations
+    $error("nc_eq_freq: the last CORDIC iteration is dropped, so its atan must be zero");
   end
 
   logic                        valid_r     [           1:ACC_STAGE];
@@ -107,15 +105,12 @@ module nc_eq_freq
   // cordic
   logic signed [  FMEAN_W-1:0] mean_i;
   logic signed [  FMEAN_W-1:0] mean_q;
-  coord_t                      x_r         [       1:CORDIC_STAGES];
-  coord_t                      y_r         [       1:CORDIC_STAGES];
-  logic        [   FREQ_W-1:0] z_r         [       1:CORDIC_STAGES];
-  logic                        zero_r      [       1:CORDIC_STAGES];
-  coord_t                      x_last;
+  coord_t                      x_r         [           0:LAST_ITER];
+  coord_t                      y_r         [           0:LAST_ITER];
+  logic        [   FREQ_W-1:0] z_r         [           0:LAST_ITER];
+  logic                        zero_r      [           0:LAST_ITER];
   coord_t                      y_last;
-  coord_t                      y_final;
   logic        [   FREQ_W-1:0] z_last;
-  logic        [   FREQ_W-1:0] z_final;
   logic        [   FREQ_W-1:0] freq_nxt;
   logic        [   FREQ_W-1:0] freq_r;
 
@@ -248,84 +243,56 @@ module nc_eq_freq
     mean_favg_r <= acc_favg;
   end
 
-  // cordic stage 0: mean and half-plane fold
+  // cordic fold to the right half-plane
   assign mean_i = FMEAN_W'(acc_i_r >>> mean_favg_r);
   assign mean_q = FMEAN_W'(acc_q_r >>> mean_favg_r);
 
   always_ff @(posedge i_clk) begin
     if (mean_i < 0) begin
-      x_r[1] <= -CORDIC_W'(mean_i);
-      y_r[1] <= -CORDIC_W'(mean_q);
-      z_r[1] <= HALF_TURN;
+      x_r[0] <= -CORDIC_W'(mean_i);
+      y_r[0] <= -CORDIC_W'(mean_q);
+      z_r[0] <= HALF_TURN;
     end else begin
-      x_r[1] <= CORDIC_W'(mean_i);
-      y_r[1] <= CORDIC_W'(mean_q);
-      z_r[1] <= '0;
+      x_r[0] <= CORDIC_W'(mean_i);
+      y_r[0] <= CORDIC_W'(mean_q);
+      z_r[0] <= '0;
     end
-    zero_r[1] <= (mean_i == '0) && (mean_q == '0);
+    zero_r[0] <= (mean_i == '0) && (mean_q == '0);
   end
 
-  // cordic stages 1 to 6: two iterations each
-  for (genvar stage = 1; stage < CORDIC_STAGES; stage++) begin : g_cordic
-    localparam int FIRST = 2 * stage - 2;
-
-    coord_t x_mid;
-    coord_t y_mid;
-    logic [FREQ_W-1:0] z_mid;
-
-    always_comb begin
-      if (y_r[stage] >= 0) begin
-        x_mid = x_r[stage] + (y_r[stage] >>> FIRST);
-        y_mid = y_r[stage] - (x_r[stage] >>> FIRST);
-        z_mid = z_r[stage] + FREQ_W'(ATAN[FIRST]);
-      end else begin
-        x_mid = x_r[stage] - (y_r[stage] >>> FIRST);
-        y_mid = y_r[stage] + (x_r[stage] >>> FIRST);
-        z_mid = z_r[stage] - FREQ_W'(ATAN[FIRST]);
-      end
-    end
-
+  // cordic iterations, one per stage
+  for (genvar iter = 0; iter < LAST_ITER; iter++) begin : g_cordic
     always_ff @(posedge i_clk) begin
-      if (y_mid >= 0) begin
-        x_r[stage+1] <= x_mid + (y_mid >>> (FIRST + 1));
-        y_r[stage+1] <= y_mid - (x_mid >>> (FIRST + 1));
-        z_r[stage+1] <= z_mid + FREQ_W'(ATAN[FIRST+1]);
+      if (y_r[iter] >= 0) begin
+        x_r[iter+1] <= x_r[iter] + (y_r[iter] >>> iter);
+        y_r[iter+1] <= y_r[iter] - (x_r[iter] >>> iter);
+        z_r[iter+1] <= z_r[iter] + FREQ_W'(ATAN[iter]);
       end else begin
-        x_r[stage+1] <= x_mid - (y_mid >>> (FIRST + 1));
-        y_r[stage+1] <= y_mid + (x_mid >>> (FIRST + 1));
-        z_r[stage+1] <= z_mid - FREQ_W'(ATAN[FIRST+1]);
+        x_r[iter+1] <= x_r[iter] - (y_r[iter] >>> iter);
+        y_r[iter+1] <= y_r[iter] + (x_r[iter] >>> iter);
+        z_r[iter+1] <= z_r[iter] - FREQ_W'(ATAN[iter]);
       end
-      zero_r[stage+1] <= zero_r[stage];
+      zero_r[iter+1] <= zero_r[iter];
     end
   end
 
-  // last stage: iterations 12 and 13, then the angle alone for iteration 14,
-  // since the atan of iteration 15 rounds to zero
+  // The last stage takes y and z of iteration 13 and z alone of iteration 14.
+  // Iteration 15 is left out because its atan rounds to zero.
   always_comb begin
-    if (y_r[LAST_CORDIC] >= 0) begin
-      x_last = x_r[LAST_CORDIC] + (y_r[LAST_CORDIC] >>> LAST_ITER);
-      y_last = y_r[LAST_CORDIC] - (x_r[LAST_CORDIC] >>> LAST_ITER);
-      z_last = z_r[LAST_CORDIC] + FREQ_W'(ATAN[LAST_ITER]);
+    if (y_r[LAST_ITER] >= 0) begin
+      y_last = y_r[LAST_ITER] - (x_r[LAST_ITER] >>> LAST_ITER);
+      z_last = z_r[LAST_ITER] + FREQ_W'(ATAN[LAST_ITER]);
     end else begin
-      x_last = x_r[LAST_CORDIC] - (y_r[LAST_CORDIC] >>> LAST_ITER);
-      y_last = y_r[LAST_CORDIC] + (x_r[LAST_CORDIC] >>> LAST_ITER);
-      z_last = z_r[LAST_CORDIC] - FREQ_W'(ATAN[LAST_ITER]);
+      y_last = y_r[LAST_ITER] + (x_r[LAST_ITER] >>> LAST_ITER);
+      z_last = z_r[LAST_ITER] - FREQ_W'(ATAN[LAST_ITER]);
     end
 
-    if (y_last >= 0) begin
-      y_final = y_last - (x_last >>> (LAST_ITER + 1));
-      z_final = z_last + FREQ_W'(ATAN[LAST_ITER+1]);
-    end else begin
-      y_final = y_last + (x_last >>> (LAST_ITER + 1));
-      z_final = z_last - FREQ_W'(ATAN[LAST_ITER+1]);
-    end
-
-    if (zero_r[LAST_CORDIC]) begin
+    if (zero_r[LAST_ITER]) begin
       freq_nxt = '0;
-    end else if (y_final >= 0) begin
-      freq_nxt = z_final + FREQ_W'(ATAN[LAST_ITER+2]);
+    end else if (y_last >= 0) begin
+      freq_nxt = z_last + FREQ_W'(ATAN[LAST_ITER+1]);
     end else begin
-      freq_nxt = z_final - FREQ_W'(ATAN[LAST_ITER+2]);
+      freq_nxt = z_last - FREQ_W'(ATAN[LAST_ITER+1]);
     end
   end
 
@@ -392,7 +359,7 @@ module nc_eq_freq
   else $error("mean outside FMEAN_W");
 
   a_cordic_x_positive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) update_r[ACC_STAGE+2] |-> x_r[1] >= 0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) update_r[ACC_STAGE+2] |-> x_r[0] >= 0)
   else $error("cordic x not positive after the fold");
 
   a_write_wins :

@@ -96,7 +96,7 @@ package nc_eq_pkg;
   localparam int EQ_TAP_WRITE = EQ_LAT_FIR + EQ_LAT_ERR + EQ_LAT_GRAD + EQ_LAT_STEP;
   localparam int EQ_D_ADAPT = EQ_TAP_WRITE - EQ_TAP_READ + 1;
   localparam int EQ_FREQ_READ = EQ_LAT_FIR;
-  localparam int EQ_FREQ_WRITE = EQ_LAT_FIR + 14;
+  localparam int EQ_FREQ_WRITE = EQ_LAT_FIR + 21;
   localparam int EQ_CMD_DELAY = 1;
   localparam int EQ_COMMIT_HOLD = EQ_TAP_WRITE;
   localparam int EQ_DELAY_DEPTH = 32;

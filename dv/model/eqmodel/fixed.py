@@ -66,7 +66,7 @@ class EqConfig:
     tap_read: int = -1
     tap_write: int = 37
     freq_read: int = 8
-    freq_write: int = 22
+    freq_write: int = 29
     commit_hold: int = 37
     epm_write: int = 34
     beat_count_delay: int = 1

@@ -7,6 +7,8 @@ from numpy.lib.stride_tricks import sliding_window_view
 
 from ncmodel.config import LEVELS, fmt_code
 
+from .fixed import EqConfig
+
 TAPS = 15
 CENTRE = 7
 HIST = TAPS - 2
@@ -16,7 +18,7 @@ CAR_N_MAX = 7
 TAP_READ = -1
 TAP_WRITE = 37
 FREQ_READ = 8
-FREQ_WRITE = 21
+FREQ_WRITE = EqConfig().freq_write
 MODES = ("cma", "rde", "dd")
 
 

@@ -548,9 +548,9 @@ def test_freq_write_wins_and_holds():
     rng = np.random.default_rng(18)
     twin = EqTwin(lanes)
     twin.cycle(True, *[s[0] for s in random_samples(rng, 1, lanes, 200)])
-    while twin.cycle_count < 21:
+    while twin.cycle_count < EqConfig().freq_write - 1:
         twin.cycle(False)
-    # access in cycle 20 lands at the end of 21 together with the update of beat 0
+    # the access lands at the end of the cycle in which beat 0 updates F
     assert twin.cycle(False, apb=Apb(True, regs.FREQ_Y, 0x0000_4321, strb=0x3)) == (0, False)
     twin.cycle(False)
     assert twin.freq[1] == 0x4321 and twin.freq[0] != 0

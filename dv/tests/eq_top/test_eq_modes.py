@@ -3,6 +3,9 @@ import numpy as np
 import cocotb
 
 from eq_top_env import COMMIT_HOLD, MODE_CMA, MODE_DD, MODE_RDE, EqEnv, stream, valid_pattern
+from eqmodel.fixed import EqConfig
+
+FREQ_WRITE = EqConfig().freq_write
 
 # cycles between commits
 SEGMENT = {128: 60, 8: 240}
@@ -84,8 +87,8 @@ async def test_frequency_hold_and_write(dut):
     await env.wait_cycles(50)
     await env.commit(FHOLD=1)
 
-    # beats that entered before the commit still write F until 21 cycles after their entry
-    await env.wait_cycles(24)
+    # beats that entered before the commit still write F until FREQ_WRITE cycles after their entry
+    await env.wait_cycles(FREQ_WRITE + 2)
     await env.write_reg("FREQ_X", 853)
     await env.write_reg("FREQ_Y", 0xFFFFFCAB)
     await env.wait_cycles(40)
@@ -97,7 +100,7 @@ async def test_frequency_hold_and_write(dut):
     # write meeting an update
     hold_off = await env.commit(FHOLD=0)
     entry = hold_off.access_cycle + 10
-    await env.write_reg("FREQ_X", 0x0100, access=entry + 21 - 1)
+    await env.write_reg("FREQ_X", 0x0100, access=entry + FREQ_WRITE - 1)
     await env.settle()
     if env.entry_cycles[-1] - start != n_beats - 1:
         env.fail("the stream did not run at full rate")
