@@ -3,13 +3,19 @@
 SIGNOFF_JOBS ?= $(JOBS)
 COVERAGE_DIRS ?= $(TEST_DIRS)
 
+# unit folders first, so that their models build beside the top level's
+EQ_COVERAGE_DIRS ?= $(filter dv/tests/unit/%,$(EQ_TEST_DIRS)) $(filter-out dv/tests/unit/%,$(EQ_TEST_DIRS))
+
 .PHONY: coverage formal mutants mutants-draw
 
-# runs alike share one compiled model, also across the runners' processes
+# runs alike share one compiled model, also across the runners' processes,
+# and the equalizer is measured on its own files once it has tests
 coverage:
 	@start=$$(date +%s); status=0; \
 	SIM_MODELS=$(abspath $(BUILD)/coverage/models) $(PYTHON) dv/coverage/run.py --build $(BUILD)/coverage --jobs $(SIGNOFF_JOBS) \
 	  $(COVERAGE_DIRS) || status=$$?; \
+	$(if $(EQ_COVERAGE_DIRS),SIM_MODELS=$(abspath $(BUILD)/coverage/models) $(PYTHON) dv/coverage/run.py --block eq \
+	  --build $(BUILD)/coverage/eq --jobs $(SIGNOFF_JOBS) $(EQ_COVERAGE_DIRS) || status=1;) \
 	echo "coverage: $$(($$(date +%s) - start)) s"; exit $$status
 
 formal:

@@ -17,14 +17,31 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parent.parent
 RUNNER = REPO / "tools" / "cocotb_run.py"
+# The equalizer is measured on its own files and exclusions, and has no cover points.
+BLOCKS = {
+    "nc": {"filelist": "nc_top.f", "exclusions": "exclusions.csv", "files": "", "covers": True},
+    "eq": {"filelist": "nc_eq_top.f", "exclusions": "eq_exclusions.csv", "files": "rtl/nc_eq_",
+           "covers": False},
+}
 FILELIST = REPO / "rtl" / "nc_top.f"
 EXCLUSIONS = HERE / "exclusions.csv"
+FILE_PREFIX = ""
 COVER_SOURCE = HERE / "nc_cover.sv"
 COVER_TOPLEVEL = "nc_top"
 COVER_WAIVERS = HERE / "cover_waivers.csv"
 TEST_PLAN = REPO / "doc" / "testplan.rst"
 GOAL = 90.0
 LANES_DEFINE = "NC_LANES=8"
+
+
+def other_lane_count(section):
+    """A lane count other than the build's, set in a run's environment (a full-size only test)."""
+    lanes = LANES_DEFINE.partition("=")[2]
+    for item in shlex.split(section.get("env", "")):
+        key, _, value = item.partition("=")
+        if key.endswith("_LANES") and value != lanes:
+            return item
+    return None
 
 
 def collect_runs(folders):
@@ -37,6 +54,9 @@ def collect_runs(folders):
             continue
         for name in parser.sections():
             section = parser[name]
+            if other_lane_count(section):
+                print(f"SKIP {Path(folder).name}/{name}: {other_lane_count(section)} is full-size only")
+                continue
             defines = sorted(d for d in shlex.split(section.get("defines", ""))
                              if not d.startswith("NC_LANES="))
             key = (str(folder), section.get("module", name), section["toplevel"], tuple(defines),
@@ -180,6 +200,8 @@ def module_files():
     files = []
     for word in FILELIST.read_text().split():
         path = REPO / word
+        if not word.startswith(FILE_PREFIX):
+            continue
         if path.suffix == ".sv" and re.search(r"^\s*module\s", path.read_text(), re.M):
             files.append(str(path.relative_to(REPO)))
     return files
@@ -387,7 +409,13 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=float, default=1800)
     parser.add_argument("--report-only", action="store_true", help="merge and report existing runs")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="nc", help="files to measure")
     args = parser.parse_args()
+    block = BLOCKS[args.block]
+    global FILELIST, EXCLUSIONS, FILE_PREFIX
+    FILELIST = REPO / "rtl" / block["filelist"]
+    EXCLUSIONS = HERE / block["exclusions"]
+    FILE_PREFIX = block["files"]
 
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
@@ -422,7 +450,10 @@ def main():
     subprocess.run(["verilator_coverage", "--annotate", str(build / "annotated"), str(merged)],
                    check=True, capture_output=True)
     failures += report(read_points(merged), build)
-    failures += report_covers(read_cover_points(merged), build)
+    if block["covers"]:
+        failures += report_covers(read_cover_points(merged), build)
+    else:
+        print("\ncover points: none, the block has no test plan")
 
     print(f"\ncoverage: {len(data)} runs merged in {time.monotonic() - start:.0f} s, goal {GOAL:.0f}%")
     for failure in failures:

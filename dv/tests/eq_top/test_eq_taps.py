@@ -2,7 +2,8 @@ import numpy as np
 
 import cocotb
 
-from eq_top_env import CMD_CAPTURE, CMD_CENTRE, CMD_LOAD, CMD_ORTHO, TAP_WRITE, EqEnv, stream
+from eq_top_env import (CMD_CAPTURE, CMD_CENTRE, CMD_LOAD, CMD_ORTHO, MODE_CMA, MODE_RDE, TAP_WRITE, EqEnv,
+                        stream)
 
 ACC_MAX = (1 << 23) - 1
 TAP_BEATS = {128: 260, 8: 600}
@@ -116,4 +117,32 @@ async def test_command_meets_update(dut):
         env.fail(f"TAP_SNAP read set up in the capture cycle returned {during.rdata:#x}, "
                  f"the previous snapshot holds {first.rdata:#x}")
     await env.settle()
+    env.check()
+
+
+@cocotb.test()
+async def test_full_scale_taps(dut):
+    """Accumulators loaded at both limits under step and leak shifts around the gradient's width."""
+    env = EqEnv(dut)
+    await env.start()
+    rng = np.random.default_rng(151)
+    source = stream("qam16", 80, env.lanes, seed=152, esn0_db=22.0, level=44.0, dgd=0.5)
+    env.watchdog(3000)
+    staged = np.where(rng.random(120) < 0.5, ACC_MAX, -ACC_MAX)
+    await env.load_taps(staged)
+    await env.tap_command(CMD_LOAD)
+
+    # Shifts of 27 and above leave rs(g, MU) and rs(h_prev, LEAK) at zero for every gradient
+    # and accumulator, so the loaded taps must come through the traffic unchanged.
+    shifts = ((MODE_CMA, {"MU_CMA": 31, "LEAK": 31}), (MODE_RDE, {"MU_RDE": 28, "LEAK": 27}))
+    for index, (mode, fields) in enumerate(shifts):
+        await env.commit(MODE=mode, **fields)
+        env.send_stream(source, beats=slice(40 * index, 40 * index + 40))
+        await env.settle()
+        await env.tap_command(CMD_CAPTURE)
+        await env.wait_cycles(2)
+        snapshot = np.array(await env.read_snapshot())
+        if not np.array_equal(snapshot, staged):
+            first = int(np.flatnonzero(snapshot != staged)[0])
+            env.fail(f"{fields}: component {first} is {snapshot[first]} after traffic, loaded {staged[first]}")
     env.check()
