@@ -23,7 +23,15 @@ SYNTH_THREADS ?= $(JOBS)
 # again at SYNTH_BORDER_LANES for them.
 SYNTH_KEEP_nc_metric = nc_metric_lane nc_metric_cell
 SYNTH_BORDER_LANES ?= 16
-SYNTH_BORDER_UNITS = $(foreach unit,$(SYNTH_UNITS),$(if $(SYNTH_KEEP_$(unit)),$(unit)))
+
+# The equalizer's units are read from its own file list. Its filter is over six
+# million cells flat at 128 lanes, so its lanes are kept in the same way.
+EQ_SYNTH_UNITS ?= nc_eq_fir nc_eq_taps nc_eq_csr nc_eq_err nc_eq_grad
+SYNTH_KEEP_nc_eq_fir = nc_eq_fir_lane
+synth_words = $(if $(filter $(1),$(EQ_SYNTH_UNITS)),-f $(EQ_FILELIST),$(RTL_WORDS))
+
+SYNTH_ALL_UNITS = $(SYNTH_UNITS) $(EQ_SYNTH_UNITS)
+SYNTH_BORDER_UNITS = $(foreach unit,$(SYNTH_ALL_UNITS),$(if $(SYNTH_KEEP_$(unit)),$(unit)))
 
 # layout size and units
 PNR_LANES = 8
@@ -49,7 +57,7 @@ NC_UNIT_DIRS = dv/tests/unit/metric dv/tests/unit/unwrap dv/tests/unit/window
 EQ_TEST_DIRS = $(wildcard dv/tests/eq_top) $(wildcard dv/tests/unit/eq_*)
 TEST_DIRS = dv/tests/top $(EQ_TEST_DIRS) $(NC_UNIT_DIRS)
 
-# coverage is counted on Neath-CPR's file list
+# Neath-CPR's coverage folders, the equalizer's are taken from EQ_TEST_DIRS
 COVERAGE_DIRS = dv/tests/top $(NC_UNIT_DIRS)
 MODEL_TESTS = dv/model/tests
 
@@ -137,13 +145,13 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	@echo "unit lanes cells registers macros slack_ps borders worst_from worst_to" > $(BUILD)/synth/summary.txt
 	@failed=0; \
-	$(foreach unit,$(SYNTH_UNITS), \
+	$(foreach unit,$(SYNTH_ALL_UNITS), \
 	  SYNTH_KEEP="$(SYNTH_KEEP_$(unit))" $(SYNTH_UNIT) $(unit) $(SYNTH_LANES) $(BUILD)/synth/$(unit) \
-	    $(RTL_WORDS) >> $(BUILD)/synth/summary.txt || failed=$$((failed + 1)); \
+	    $(call synth_words,$(unit)) >> $(BUILD)/synth/summary.txt || failed=$$((failed + 1)); \
 	  tail -1 $(BUILD)/synth/summary.txt;) \
 	$(foreach unit,$(SYNTH_BORDER_UNITS), \
 	  SYNTH_KEEP="$(SYNTH_KEEP_$(unit))" $(SYNTH_UNIT) $(unit) $(SYNTH_BORDER_LANES) \
-	    $(BUILD)/synth/$(unit).$(SYNTH_BORDER_LANES) $(RTL_WORDS) >> $(BUILD)/synth/summary.txt \
+	    $(BUILD)/synth/$(unit).$(SYNTH_BORDER_LANES) $(call synth_words,$(unit)) >> $(BUILD)/synth/summary.txt \
 	    || failed=$$((failed + 1)); \
 	  tail -1 $(BUILD)/synth/summary.txt;) \
 	column -t $(BUILD)/synth/summary.txt; \
