@@ -4,6 +4,11 @@ set clock_port i_clk
 set reset_port i_rst_n
 set clock_insertion 150
 
+# each unit's layout settings give its own tree's insertion
+if {[info exists ::env(NC_CLOCK_INSERTION)] && $::env(NC_CLOCK_INSERTION) ne ""} {
+  set clock_insertion $::env(NC_CLOCK_INSERTION)
+}
+
 # port budgets
 set input_delay_max [expr {0.2 * $clock_period}]
 set input_delay_min 60

@@ -12,6 +12,12 @@ CORNERS = ("WC", "BC")
 WORST_SETUP = re.compile(
     r"^finish report_worst_slack\n-+\n(worst slack max (\S+))$", re.MULTILINE
 )
+DRC_ITEM = re.compile(r"^violation type: (\S.*)$")
+DRC_LAYER = re.compile(r"^\s+bbox = .* on Layer (\S+)$")
+DRC_DETAIL = re.compile(r"^\s+(srcs|congestion information|comment):")
+PORT_LATENCY = re.compile(
+    r"^set_clock_latency -source (\S+) \[get_clocks \{?io_clk\}?\]$", re.MULTILINE
+)
 
 
 class ReportError(Exception):
@@ -88,12 +94,60 @@ def unit_row(pnr_dir, unit):
     drc_report = reports / "5_route_drc.rpt"
     if bool(read(drc_report).strip()) != (row["drc"] > 0):
         raise ReportError(f"{drc_report}: disagrees with {row['drc']} violations in {path}")
+
+    # port clock against the unit's own tree
+    path = logs / "6_report.json"
+    sdc = top / "results" / PLATFORM / unit / "base" / "6_final.sdc"
+    match = PORT_LATENCY.search(read(sdc))
+    if not match:
+        raise ReportError(f"{sdc}: no source latency of io_clk")
+    try:
+        row["port clock"] = float(match.group(1))
+    except ValueError:
+        raise ReportError(f"{sdc}: cannot parse '{match.group(0)}'") from None
+    for corner in CORNERS:
+        for bound in ("min", "max"):
+            key = f"finish__clock__insertion__{bound}__corner:{corner}"
+            row[f"{corner} tree {bound}"] = number(finish, key, path)
+    for name, key in (
+        ("hold buffers", "finish__timing__hold_buffers"),
+        ("at inputs", "finish__timing__hold_buffers__input_ports"),
+        ("at outputs", "finish__timing__hold_buffers__output_ports"),
+    ):
+        row[name] = number(finish, key, path)
+
+    # design rule check of the final layout
+    count = number(finish, "finish__drc__final__count", path)
+    row["final drc"] = final_drc(reports / "6_final_drc.rpt", count)
     return row
+
+
+def final_drc(report, count):
+    """Rule and layer of each item of the check, as many as the check counted."""
+    items = []
+    for line_number, line in enumerate(read(report).splitlines(), 1):
+        if not line.strip():
+            continue
+        item = DRC_ITEM.match(line)
+        layer = DRC_LAYER.match(line)
+        if item:
+            items.append([item.group(1), None])
+        elif layer and items and items[-1][1] is None:
+            items[-1][1] = layer.group(1)
+        elif not (DRC_DETAIL.match(line) and items):
+            raise ReportError(f"{report}:{line_number}: cannot parse '{line.strip()}'")
+    if any(layer is None for _, layer in items):
+        raise ReportError(f"{report}: an item without its layer")
+    if len(items) != count:
+        raise ReportError(f"{report}: {len(items)} items, the check counted {count}")
+    return [f"{rule} {layer}" for rule, layer in items]
 
 
 def misses(row):
     found = [name for name in row if name.endswith(("setup", "hold")) and row[name] < 0]
     found += [name for name in ("drc", "unrouted") if row[name] > 0]
+    if row["final drc"]:
+        found.append("final drc")
     return found
 
 
@@ -104,11 +158,16 @@ def main(argv):
     pnr_dir, units = argv[1], argv[2:]
     slacks = [f"{corner} {check}" for corner in CORNERS for check in ("setup", "hold")]
     header = ["unit", "cells", "area um2", "util %"] + [f"{s} ps" for s in slacks]
-    header += ["drc", "unrouted", "result"]
+    header += ["drc", "final drc", "unrouted", "result"]
     line = "{:<16} " + " ".join(f"{{:>{max(len(name), 8)}}}" for name in header[1:])
+    clock_header = ["unit", "port clock ps"]
+    clock_header += [f"{corner} tree ps" for corner in CORNERS]
+    clock_header += ["hold buffers", "at inputs", "at outputs"]
+    clock_line = "{:<16} " + " ".join(f"{{:>{len(name)}}}" for name in clock_header[1:])
     print(line.format(*header))
 
     failed = 0
+    rows = {}
     for unit in units:
         try:
             row = unit_row(pnr_dir, unit)
@@ -116,13 +175,30 @@ def main(argv):
             print(f"{unit:<16} error: {error}")
             failed += 1
             continue
+        rows[unit] = row
         missed = misses(row)
         failed += bool(missed)
         fields = [f"{row['cells']:.0f}", f"{row['area']:.1f}", f"{row['util']:.1f}"]
         fields += [f"{row[name]:.2f}" for name in slacks]
-        fields += [f"{row['drc']:.0f}", f"{row['unrouted']:.0f}"]
+        fields += [f"{row['drc']:.0f}", f"{len(row['final drc'])}", f"{row['unrouted']:.0f}"]
         fields.append("missed " + ", ".join(missed) if missed else "met")
         print(line.format(unit, *fields))
+
+    # port clock, own tree and the hold buffers that ports need
+    print()
+    print(clock_line.format(*clock_header))
+    for unit, row in rows.items():
+        fields = [f"{row['port clock']:.0f}"]
+        fields += [
+            f"{row[f'{corner} tree min']:.0f}-{row[f'{corner} tree max']:.0f}" for corner in CORNERS
+        ]
+        fields += [f"{row[name]:.0f}" for name in ("hold buffers", "at inputs", "at outputs")]
+        print(clock_line.format(unit, *fields))
+
+    # items of the final check by rule
+    for unit, row in rows.items():
+        for rule in sorted(set(row["final drc"])):
+            print(f"{unit}: {row['final drc'].count(rule)} x {rule}")
 
     print(f"pnr: {len(units)} units, {failed} failed or missed")
     return 1 if failed else 0

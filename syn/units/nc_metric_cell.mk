@@ -1,6 +1,7 @@
 # pins on every track of M4 and M5
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# Hold is repaired to 20 ps rather than zero, because the fast-corner hold
-# slack of the output ports ended within a few ps of zero without a margin.
-export HOLD_SLACK_MARGIN = 20
+# The port clock takes 78 ps of insertion, about the unit's own tree at WC
+# (72 to 83 ps). The tree comes out at 38 to 42 ps at BC, and the ports meet
+# hold at both corners without buffers.
+export NC_CLOCK_INSERTION = 78

@@ -1,6 +1,7 @@
 # pins on every track of M4 and M5
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# Hold is repaired to 20 ps rather than zero, because the fast-corner hold
-# slack of the output ports ended within a few ps of zero without a margin.
-export HOLD_SLACK_MARGIN = 20
+# The port clock takes 70 ps of insertion, which keeps every output clear of
+# hold at BC, where the tree comes out at 70 to 82 ps. At WC the tree comes
+# out at 131 to 157 ps, above the figure, so 163 inputs keep hold buffers.
+export NC_CLOCK_INSERTION = 70
