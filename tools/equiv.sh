@@ -68,6 +68,7 @@ golden_x=free
 if awk '$1 ~ /^(x|undriven|full_case|parallel_case)$/ { found = 1 } END { exit !found }' \
   "$out/in/findings.txt"; then
   golden_x=dont_care
+  echo "$unit: the RTL leaves x in $out/in/findings.txt, which the proof takes as free values" >&2
 fi
 
 quoted_list() {
