@@ -167,3 +167,135 @@ the specification alone.
      - The text states the admitted pairs at the actual loop delays of 30 and
        31 instead.
      - ``test_top_offset.test_offset_ramp`` at the largest gains
+
+Equalizer
+---------
+
+The plan of the equalizer was reviewed before design work by a reviewer who had
+only the requirements and the plan. Its specification was then reviewed before
+its RTL by a reviewer who had only the requirements, the specification, the
+interface and the package, and who worked the frequency estimator through a
+fixed-point model of its rules against a floating-point one. Both sets of
+findings are below, with the fix now in the design and the test or run that
+covers each. Equalizer tests are under ``dv/tests/eq_top`` and
+``dv/tests/unit/eq_err``.
+
+Findings on the plan
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - With the leak on and zero input with valid high, every tap decays to
+       zero in about 26,000 cycles at a leak shift of 12. When the signal
+       returns, the CMA and RDE errors are exactly zero and the taps never
+       restart.
+     - high
+     - A beat whose adaptation lanes' input power is below ``LOS_THR`` makes
+       no update and no leak, and STATUS shows loss of signal per
+       polarization.
+     - ``test_eq_los``, and the re-convergence target of ``make eq-targets``
+   * - The DD carrier search cannot follow a 200 MHz offset at 64- and
+       256-QAM: the phase ramp across a 15-lane window moves a point by more
+       than a grid step, and 16 test phases leave 7% wrong decisions at
+       256-QAM with no offset.
+     - high
+     - The search lanes are derotated by their distance from the centre lane
+       times a blind frequency estimate ``F``, which is readable, holdable and
+       writable, and the search takes 32 test phases.
+     - ``test_eq_stream`` with a 200 MHz offset, ``test_eq_err``, and the
+       offset target of ``make eq-targets``
+   * - A commit from CMA to DD with one staging and one active copy gives a
+       CMA error the DD step size for up to 27 updates.
+     - medium
+     - Two banks and a bank tag carried by every beat to its update. The old
+       bank is held until the update of the last old beat, and a commit
+       inside that interval is refused.
+     - ``test_eq_modes``, ``test_eq_corner.test_refusals_under_traffic``,
+       ``test_eq_registers.test_commit_hold``
+   * - The update loop with leak, saturation, variable shifts and the command
+       select is about 2.3 ns at the slow corner.
+     - medium
+     - The rounded gradient term is formed a cycle earlier and the leak acts
+       on the accumulator as it stood one update earlier.
+     - ``make synth`` slack of ``nc_eq_taps`` (+5 ps), ``test_eq_los`` and
+       ``test_eq_taps.test_full_scale_taps`` with the leak on
+   * - A centre command at cycle ``T`` reaches the filter two cycles later, so
+       beats of ``T`` and ``T+1`` read the old taps and their updates land on
+       the new ones.
+     - low
+     - Every update of a beat that read the old taps is discarded, and the
+       specification states the window.
+     - ``test_eq_corner.test_command_offsets``, ``test_eq_taps``
+   * - An ``h_xy`` component saturated at -2^23 negates to itself, so the
+       orthogonal restart gives ``h_yx`` the wrong sign.
+     - low
+     - Accumulators saturate to a range symmetric about zero.
+     - ``test_eq_corner.test_tap_saturation``
+
+Findings on the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - The frequency average ``acc + ((sum - acc) >> FAVG)`` cannot rise by
+       less than ``2^FAVG``. At 16-QAM, ``G = 48`` and ``FAVG = 12`` the mean
+       error of ``F`` was about -10,000 counts against +86 in floating point,
+       enough to make every DD decision random.
+     - high
+     - The register holds ``2^FAVG`` times the mean,
+       ``acc - (acc >> FAVG) + sum``, in 42 bits, and ``F`` is the angle of
+       ``acc >> FAVG``.
+     - ``test_eq_err.test_random_settings_and_gaps`` (``FAVG`` 0 to 15),
+       ``test_eqmodel``
+   * - The fixed shifts of the fourth power leave no dynamic range: QPSK at
+       ``G = 48`` gives ``z4 = 0`` on every lane, and ``F`` stays 0 for a true
+       853.
+     - high
+     - The first shift is a setting (``ZSH``, default 5 for 16-QAM at the
+       nominal scale) and ``z1`` saturates to 13 bits.
+     - ``test_eq_err.test_frequency_ramp`` (16- and 64-QAM),
+       ``test_eq_err.test_random_settings_and_gaps`` (``ZSH`` 3, 5 and
+       random), the QPSK ramp of ``test_eqmodel``, and the offset target of
+       ``make eq-targets``
+   * - ``y[k] = y[k-1] = (-256, -256)`` gives ``z = 131,072``, one bit above
+       an 18-bit product.
+     - low
+     - The product is 19 bits.
+     - ``test_eq_corner.test_saturated_and_zero_input``
+   * - A beat in the cycle after the reset edge reads tap copies loaded
+       before the reset.
+     - low
+     - The first cycle after reset is the one after the last edge with reset
+       low, and the tap register resets to the centre spike.
+     - ``test_eq_reset.test_beat_in_first_cycle``
+   * - It was not stated whether ``FHOLD`` also holds the averaging register.
+     - low
+     - Both are held.
+     - ``test_eq_modes.test_frequency_hold_and_write``, ``test_eq_err``
+   * - A counter clear or a write of 1 to ERRORS that meets an event in the
+       same cycle had no stated outcome.
+     - low
+     - A clear wins for counters and monitors, an event wins for sticky
+       flags, and events within four cycles before a clear are not
+       specified.
+     - The model follows the rule. No test puts a clear and an event in one
+       cycle (known issues).
+   * - Reserved codes with their byte strobe low, and FREQ writes with one
+       strobe low, had no stated outcome.
+     - low
+     - A reserved value is refused only where its byte is written. The bytes
+       of ``F`` that are not written keep the value of the access cycle.
+     - ``test_eq_registers.test_strobes`` (reserved codes), the partial
+       FREQ write in ``test_eqmodel`` only (known issues)
