@@ -165,17 +165,83 @@ machines, so every unit is laid out on its own: ``nc_csr``, ``nc_polar``,
 ``nc_fot``, ``nc_window``, ``nc_unwrap``, ``nc_out``, and the metric as its
 lane (``nc_metric_lane``) and its cell (``nc_metric_cell``). The flat 8-lane
 metric is about 680,000 cells per polarization and is not laid out whole.
-Each unit's die, pins and hold margin are set in ``syn/units/<unit>.mk``,
-which ``config.mk`` includes. The SDC is the same for every unit, so the
-ports of the inner units carry the same 20% input and output budgets as the
-top's ports.
+Each unit's die, pins, hold margin and port clock insertion are set in
+``syn/units/<unit>.mk``, which ``config.mk`` includes. The SDC is the same
+for every unit, so the ports of the inner units carry the same 20% input and
+output budgets as the top's ports.
 
-A unit passes when every net is routed, the router reports no DRC violation,
-and the worst setup and hold slack at the WC and BC corners are not negative
-at 480 MHz. ``syn/finish_report.tcl`` writes the slack of each corner and the
-count of unrouted nets into the flow's metrics, and ``syn/pnr_report.py``
-prints one row per unit from them. A missing report, section or figure, or a
-line it cannot parse, fails the target, as does a unit that misses.
+The ports are timed against a virtual clock that stands for the
+neighbouring registers on the same clock tree, so its insertion should match
+the unit's own tree. The SDC reads it from ``NC_CLOCK_INSERTION``, which each
+unit's settings give, and takes 150 ps where none is given (``make synth``).
+Before the tree is built the core clock has the same figure as an ideal
+latency, and the tree is built out to about the figure at WC where it would
+otherwise be faster. At BC the tree comes out at a little over half its WC
+insertion, and one figure serves both corners. Input hold is tightest at WC,
+where a figure below the tree needs hold buffers at the inputs, and output
+hold at BC, where a figure above the tree needs them at the outputs. Each
+unit's settings give its figure, the tree that it gave and the ports that
+still need hold buffers.
+
+A unit passes when every net is routed, the router reports no DRC violation
+during routing, the router's design rule check of the final layout (fill
+included) finds nothing, and the worst setup and hold slack at the WC and BC
+corners are not negative at 480 MHz. ``syn/finish_report.tcl`` writes into
+the flow's metrics the slack of each corner, the count of unrouted nets, the
+earliest and latest clock arrival at the registers at each corner, the hold
+buffers on paths from input ports and to output ports, and the count of the
+final check, whose items go to ``reports/.../6_final_drc.rpt``.
+``syn/pnr_report.py`` prints one row per unit with the results, a second
+table with the port clock insertion, the tree and the hold buffers at the
+ports, and the rule and layer of every item of the final check. A missing
+report, section or figure, a line it cannot parse, or a count of items that
+differs from the check's own, fails the target, as does a unit that misses.
+
+The final check finds nothing in the layouts that the README reports.
+OpenROAD's own ``check_drc``, run on the same layouts as DEF, reports items
+of the kinds below in seven units (503 in all). ``nc_window`` was not
+checked that way, because the machine ran out of memory when the check
+had reached 11 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - layers
+     - items
+     - cause
+   * - corner spacing
+     - M2, M3
+     - 129
+     - Two line ends on neighbouring tracks, 18 nm apart, staggered by less
+       than 20 nm. OpenROAD reads the 20 nm corner rule as the larger of the
+       two axis gaps. The platform's KLayout deck measures it (M2.S.6, M3.S.6)
+       as a Euclidean distance and leaves out corners beside parallel runs,
+       and flags none of them in ``nc_fot`` or in an earlier layout of
+       ``nc_metric_cell``. They are not taken as violations.
+   * - min width
+     - M4
+     - 3
+     - A routing patch 20 nm wide that overlaps the end of a 24 nm wire, so
+       the metal is 24 nm wide throughout. Not a violation.
+   * - corner spacing
+     - M4, M6
+     - 6
+     - Not explained. The KLayout deck has a tip-to-tip rule for line ends
+       on neighbouring M4 tracks (M4.S.3) that the LEF does not give the
+       router.
+   * - end-of-line keep-out, end-of-line spacing, metal spacing
+     - M1 to M4
+     - 365
+     - Not explained. Nearly all lie between shapes of one net, such as a
+       line end and its own via pad. The KLayout deck flags none of the
+       places of the four such items in ``nc_fot``.
+
+The platform's KLayout deck is not part of ``make pnr``. On ``nc_fot`` it
+took 29 minutes on one core and flagged items of its own: tip-to-tip and
+parallel-run rules of M4 and M5 (M4.S.3, M4.S.5, M5.S.5, 82 in all), which
+the LEF does not give the router, and spacing rules within the standard
+cells. These have not been analysed.
 
 ``make equiv`` proves the routed netlist of every unit equal to its RTL at
 8 lanes, with the register-file macros compared at their pins. Only a proof

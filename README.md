@@ -135,39 +135,59 @@ equivalent and 1 waived (`make mutants`).
 
 ### Layout, equivalence and gate level
 
-The 8-lane top is 2,089,406 cells after synthesis (`make gls`), far beyond
+The 8-lane top is 2,088,534 cells after synthesis (`make gls`), far beyond
 what the layout flow can place on the project's machines, so `make pnr` lays
 the block out unit by unit at 8 lanes on ASAP7 from `syn/config.mk` and
 `syn/nc_top.sdc`. The metric is laid out as its lane and its cell, which make
-up all of it. Every unit routes with no DRC violation and no negative slack at
-either corner at 480 MHz (`make pnr`, 20 minutes on 4 cores). Slack is in ps,
-and cells include the clock tree, buffers and taps.
+up all of it. Every unit routes with no DRC violation, the design rule check
+of every final layout finds nothing, and every unit meets setup and hold at
+both corners at 480 MHz (`make pnr`, 3 cores, about 25 minutes in all). Slack
+is in ps, and cells include the clock tree, buffers and taps.
 
-| unit | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | unrouted |
-|---|---|---|---|---|---|---|---|---|---|
-| nc_csr | 19,475 | 2,231.3 | 59.8% | +170.96 | +61.87 | +904.58 | +0.16 | 0 | 0 |
-| nc_polar | 13,547 | 1,675.3 | 50.1% | +369.11 | +74.97 | +970.46 | +23.20 | 0 | 0 |
-| nc_fot | 5,610 | 732.5 | 54.6% | +264.15 | +47.44 | +890.44 | +4.60 | 0 | 0 |
-| nc_metric_cell | 2,719 | 270.8 | 52.3% | +417.86 | +52.71 | +975.80 | +15.77 | 0 | 0 |
-| nc_metric_lane | 18,438 | 2,040.6 | 52.6% | +469.02 | +52.53 | +1,016.63 | +12.69 | 0 | 0 |
-| nc_window | 379,465 | 49,309.6 | 61.7% | +700.51 | +39.67 | +1,143.05 | +11.70 | 0 | 0 |
-| nc_unwrap | 1,826 | 212.7 | 21.1% | +1,144.70 | +49.80 | +1,326.23 | +6.53 | 0 | 0 |
-| nc_out (3 macros) | 38,388 | 4,888.6 | 51.9% | +550.29 | +71.68 | +1,195.35 | +23.23 | 0 | 0 |
+| unit | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | final check | unrouted |
+|---|---|---|---|---|---|---|---|---|---|---|
+| nc_csr | 16,082 | 1,958.1 | 52.4% | +171.00 | +44.40 | +984.40 | +22.61 | 0 | 0 | 0 |
+| nc_polar | 12,530 | 1,596.0 | 47.7% | +373.54 | +51.53 | +1,020.25 | +17.94 | 0 | 0 | 0 |
+| nc_fot | 4,963 | 679.7 | 50.7% | +265.47 | +48.06 | +924.56 | +4.17 | 0 | 0 | 0 |
+| nc_metric_cell | 2,655 | 265.9 | 51.3% | +437.60 | +57.91 | +1,021.60 | +10.06 | 0 | 0 | 0 |
+| nc_metric_lane | 17,831 | 1,991.1 | 51.4% | +481.49 | +34.80 | +1,066.78 | +16.07 | 0 | 0 | 0 |
+| nc_window | 379,465 | 49,309.6 | 61.7% | +700.51 | +39.67 | +1,143.05 | +11.70 | 0 | 0 | 0 |
+| nc_unwrap | 1,826 | 212.7 | 21.1% | +1,144.70 | +49.80 | +1,326.23 | +6.53 | 0 | 0 | 0 |
+| nc_out (3 macros) | 38,236 | 4,877.7 | 51.8% | +552.88 | +60.37 | +1,191.15 | +24.38 | 0 | 0 | 0 |
+
+The ports are timed against a virtual clock whose insertion each unit's
+settings give, near its own clock tree (`doc/signoff.rst`). The table gives
+that figure, the tree's earliest and latest register at each corner, and the
+hold buffers on paths from the inputs and to the outputs (`make pnr`). With
+150 ps for every unit, the same flow had put 3,588 hold buffers at the
+outputs of `nc_csr`, 812 at the ports of `nc_polar`, 714 at the outputs of
+`nc_metric_lane` and 33,862 at the inputs of `nc_window`.
+
+| unit | port clock (ps) | tree at WC (ps) | tree at BC (ps) | hold buffers | at inputs | at outputs |
+|---|---|---|---|---|---|---|
+| nc_csr | 70 | 150 to 176 | 79 to 92 | 174 | 173 | 0 |
+| nc_polar | 85 | 121 to 146 | 66 to 76 | 17 | 17 | 0 |
+| nc_fot | 97 | 78 to 100 | 49 to 65 | 0 | 0 | 0 |
+| nc_metric_cell | 78 | 72 to 83 | 38 to 42 | 0 | 0 | 0 |
+| nc_metric_lane | 70 | 131 to 157 | 70 to 82 | 163 | 163 | 0 |
+| nc_window | 150 | 341 to 400 | 191 to 235 | 33,862 | 33,311 | 0 |
+| nc_unwrap | 150 | 131 to 154 | 68 to 77 | 242 | 0 | 242 |
+| nc_out | 150 | 117 to 205 | 68 to 117 | 4,403 | 1,419 | 620 |
 
 `make equiv` proved the routed netlist of every unit equal to its RTL at
-8 lanes, with the macros of `nc_out` compared at their pins (4 minutes in all
-on 4 threads).
+8 lanes, with the macros of `nc_out` compared at their pins and no x of the
+RTL taken as a free value (4 minutes in all on 3 threads).
 
 | unit | cells | result | seconds |
 |---|---|---|---|
-| nc_csr | 18,795 | equal | 9 |
-| nc_polar | 12,903 | equal | 14 |
-| nc_fot | 5,272 | equal | 6 |
-| nc_metric_cell | 2,551 | equal | 4 |
-| nc_metric_lane | 17,746 | equal | 14 |
-| nc_window | 371,602 | equal | 148 |
-| nc_unwrap | 1,533 | equal | 2 |
-| nc_out | 36,959 | equal | 58 |
+| nc_csr | 15,402 | equal | 10 |
+| nc_polar | 11,886 | equal | 13 |
+| nc_fot | 4,625 | equal | 6 |
+| nc_metric_cell | 2,487 | equal | 4 |
+| nc_metric_lane | 17,139 | equal | 12 |
+| nc_window | 352,552 | equal | 125 |
+| nc_unwrap | 1,298 | equal | 2 |
+| nc_out | 36,796 | equal | 55 |
 
 `make gls` ran the synthesized 8-lane top from X in the four-state simulator
 with the kit's cell models (4 minutes in all, 3.4 GB). Every control output
@@ -187,9 +207,11 @@ model (380 beats, epochs 0 and 1 on both polarizations).
 | CI takes 66 minutes on two cores, above the 60 asked there, and 35 minutes on six, above the aims of ten minutes for lint, elab and test and half an hour for all six targets | On a clean clone, `.ci/run` passed in 3,987 s restricted to two cores (lint 240 s beside the others, elab 8, test 2,293, coverage 1,060, formal 87, mutants 539), and in 2,089 s on the other six cores of the machine at the same time (lint 174, elab 6, test 1,100, coverage 737, formal 46, mutants 200). No eight-core run was made after the changes. The same two cores took 4,667 s before this round (mutants 1,054 s) and about 2.6 hours before the models were shared. Nearly all of the test time is the simulator: a compiled model with concurrent assertions under cocotb runs in a slower form, about 60 times slower than without them (`tools/README.rst`), and the tests keep their assertions. Replaying each test's recorded inputs in a testbench without cocotb, with the assertions on, would keep the faster form. It has not been built. |
 | Coverage is measured at 8 lanes only | A 128-lane Verilator build of the top does not finish on a 24 GB machine. The lines and branches are the same at both sizes. |
 | The random-commit test counts slips far from a switch instead of failing on them | At 20 dB, epochs drawn with N = 3 and pMAP slip on their own (6 in 52 commits, also in the model with no commit). Slips within 159 symbols of a switch fail the test. |
-| The RAM wrapper's behavioural array has 23 and 36 entries, and the elaboration check warns that a read could index past the end | The pointers wrap at the depth, and an assertion checks the read address in every test. For the same reason the equivalence proof of `nc_out` takes an x of the RTL as a free value (`make equiv`). |
-| OpenROAD's own DRC check of the final layouts reports 3 spacing items in `nc_metric_cell` and 103 in `nc_metric_lane` where the router reports none | Corner, end-of-line and spacing items on M1 to M5, none at a pin. The same check reports 5 items on the flow's own example design after OpenROAD's router, so the items are not taken as violations, but they have not been explained. The other units were not put through that check. |
-| The SDC gives the virtual port clock 150 ps of insertion at both corners, which does not match every unit's own clock tree | The ports of the inner units therefore get hold buffers in their layouts (33,862 at the inputs of `nc_window`, whose tree is about 400 ps at WC, about 5% of its area), and each unit sets its own hold margin. The layouts meet with them. |
+| OpenROAD's own design rule check, run on the final layouts as DEF, reports 503 items in seven units where the flow's check of the same layouts reports none | Corner spacing items on M2 and M3 (129) come from its reading of the corner rule as the larger axis gap, and the min-width items (3) are routing patches that overlap a wider wire end, so neither is a violation (`doc/signoff.rst`). Corner spacing items on M4 and M6 (6) and end-of-line, keep-out and spacing items on M1 to M4 (365, nearly all between shapes of one net) have not been explained, although the platform's KLayout deck flags none of the places of OpenROAD's items in `nc_fot`. `nc_window` was not checked this way, because the machine ran out of memory when the check had reached 11 GB. |
+| The platform's KLayout deck, run on `nc_fot` alone, flags 82 items of M4 and M5 tip-to-tip and parallel-run rules (M4.S.3, M4.S.5, M5.S.5) and items within the standard cells | The LEF that the router follows does not carry these rules, and the deck is not part of `make pnr` (29 minutes on one core for `nc_fot`). The items have not been analysed. |
+| `nc_window` keeps the 150 ps port clock and 33,311 input hold buffers, about 5% of its area (`make pnr`) | Its clock tree comes out at 360 to 417 ps at WC and 197 to 239 ps at BC, further apart than the port budgets allow for with one port clock figure. Two figures near its own tree were laid out and both missed hold at BC on the tag outputs: 270 ps by 9.9 ps (9,989 input hold buffers) and 320 ps by 36.7 ps (3,315). The flow's own option that makes the port clock follow the tree at each corner has not been tried. |
+| `nc_unwrap` keeps the 150 ps port clock and 242 output hold buffers (`make pnr`) | At 96 ps, about its own tree at WC, the outputs missed hold at BC by 1.7 ps, because the tree comes out at 43 to 51 ps there and the outputs leave straight from registers. A figure between the two has not been run. |
+| `nc_csr`, `nc_metric_lane` and `nc_polar` keep 173, 163 and 17 hold buffers at their inputs, and `nc_out` 2,039 at its ports (`make pnr`) | The figures of the first three lie below the trees that came out at WC, and figures nearer those trees have not been run. The tree of `nc_out` spans 117 to 205 ps at WC, so no figure suits both its early and late registers, and it keeps 150 ps. |
 | The CORDIC keeps two fractional bits, and its angle error grows to about 30 counts below a magnitude of 40 | It matters only for the inner rings of 256-QAM, and the 256-QAM figures above include it. |
 
 ## Layout
