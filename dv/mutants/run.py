@@ -31,6 +31,7 @@ RUNNER = REPO / "tools" / "cocotb_run.py"
 LANES_DEFINE = "NC_LANES=8"
 MAX_WAIVERS = 2
 EQY_JOBS = 4
+EQY_TIMEOUT = 600
 FAILED_TEST = re.compile(r"cocotb\.regression\s+(?:\w+\.)?(\w+) failed\b")
 
 # process groups of the runs in flight, ended with this script
@@ -137,8 +138,12 @@ def simulate(run, rtl_copy, work, timeout):
         copy = work / f"files{index}.f"
         copy_filelist(filelist, rtl_copy, copy)
         command += ["-f", str(copy)]
+    # sources under rtl/ are taken from the copy, like the file lists
     for source in run["sources"]:
-        path = REPO / source if (REPO / source).exists() else run["test_dir"] / source
+        if source.startswith("rtl/"):
+            path = rtl_copy / source[len("rtl/"):]
+        else:
+            path = REPO / source if (REPO / source).exists() else run["test_dir"] / source
         command += ["--source", str(path.resolve())]
     command += [f"-D{d}" for d in run["defines"]]
     command += [f"-G{p}" for p in run["parameters"]]
@@ -226,11 +231,22 @@ def prove_equivalent(row, top, work, pristine, filelist):
         "[strategy sat]\nuse sat\ndepth 5\n"
     )
     start = time.monotonic()
-    process = subprocess.run(["eqy", "-j", str(EQY_JOBS), "-f", "-d", str(eqy_dir / "run"), config.name],
-                             cwd=eqy_dir,
-                             capture_output=True, text=True)
-    (eqy_dir / "eqy.log").write_text(process.stdout + process.stderr)
-    proved = process.returncode == 0 and "Successfully proved designs equivalent" in process.stdout
+    # a proof that runs out of time counts as not proved, and its solvers are ended with it
+    process = subprocess.Popen(["eqy", "-j", str(EQY_JOBS), "-f", "-d", str(eqy_dir / "run"), config.name],
+                               cwd=eqy_dir, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
+    RUNNING.add(process.pid)
+    try:
+        stdout, _ = process.communicate(timeout=EQY_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGTERM)
+        stdout, _ = process.communicate()
+        (eqy_dir / "eqy.log").write_text(stdout + f"\nstopped after {EQY_TIMEOUT} s\n")
+        return False, time.monotonic() - start
+    finally:
+        RUNNING.discard(process.pid)
+    (eqy_dir / "eqy.log").write_text(stdout)
+    proved = process.returncode == 0 and "Successfully proved designs equivalent" in stdout
     return proved, time.monotonic() - start
 
 

@@ -284,3 +284,25 @@ async def test_counters_under_traffic(dut):
     await env.drain()
     await expect_read(env, "BEAT_COUNT", 8, "after 8 more beats")
     env.check()
+
+
+@cocotb.test()
+async def test_frequency_strobes(dut):
+    """FREQ_X and FREQ_Y written one byte at a time, each read once F has taken the write."""
+    env = EqEnv(dut)
+    await env.start()
+    env.watchdog(2000)
+    writes = ((0x5A3C81C7, 0x3), (0x0000FF00, 0x1), (0x000012AB, 0x2), (0xFFFF0000, 0xC),
+              (0x00004400, 0x2), (0x00000066, 0x1), (0x12345678, 0x4), (0xFFFFFFFF, 0x8))
+    for register, flip in (("FREQ_X", 0), ("FREQ_Y", 0x0F0F)):
+        value = 0
+        for data, strb in writes:
+            data ^= flip
+            await env.write_reg(register, data, strb=strb)
+            await env.wait_cycles(1)
+            mask = sum(0xFF << (8 * byte) for byte in range(2) if strb >> byte & 1)
+            value = (value & ~mask) | (data & mask)
+            want = value | 0xFFFF0000 if value & 0x8000 else value
+            await expect_read(env, register, want, f"after writing {data:#010x} with strobe {strb:#x}")
+    await env.drain()
+    env.check()

@@ -93,3 +93,30 @@ async def test_gap_patterns(dut):
     env.check()
     if frozen[0].shape != frozen[1].shape or not np.array_equal(frozen[0], frozen[1]):
         raise AssertionError("frozen taps: the two gap patterns gave different outputs")
+
+
+@cocotb.test()
+async def test_saturation_per_polarization(dut):
+    """A gain of 1.875 on X and 1 on Y: X symbols saturate and Y symbols never do, counted apart."""
+    env = EqEnv(dut)
+    await env.start()
+    regs = env.regs
+    n_beats = 16
+    source = stream("qam16", n_beats, env.lanes, seed=81, esn0_db=20.0, level=60.0)
+    env.watchdog(n_beats + 2000)
+
+    await env.commit(FREEZE=1)
+    await env.write(regs.tap_offset("TAP_STAGE", 0, 7, 0), 0x780000)
+    await env.write(regs.tap_offset("TAP_STAGE", 3, 7, 0), 0x400000)
+    await env.tap_command(1)
+    env.send_stream(source)
+    await env.settle()
+
+    # reads are compared with the twin, and the counts show the case was reached
+    sat_x = await env.read_reg("SAT_COUNT_X")
+    sat_y = await env.read_reg("SAT_COUNT_Y")
+    await env.read_reg("ERRORS")
+    env.log.info(f"SAT_COUNT_X {sat_x}, SAT_COUNT_Y {sat_y}")
+    if not sat_x or sat_y:
+        env.fail(f"expected X saturations alone, read {sat_x} and {sat_y}")
+    env.check()
