@@ -297,5 +297,5 @@ Findings on the specification
      - low
      - A reserved value is refused only where its byte is written. The bytes
        of ``F`` that are not written keep the value of the access cycle.
-     - ``test_eq_registers.test_strobes`` (reserved codes), the partial
-       FREQ write in ``test_eqmodel`` only (known issues)
+     - ``test_eq_registers.test_strobes`` (reserved codes),
+       ``test_eq_registers.test_frequency_strobes``

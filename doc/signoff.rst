@@ -40,6 +40,15 @@ does not exist. A point that no test can reach is listed with its reason in
 ``dv/coverage/cover_waivers.csv``, and a waiver whose point is hit fails as
 stale.
 
+The equalizer is measured by a second call, ``run.py --block eq``, on its own
+file list (``rtl/nc_eq_top.f``) and its own folders (``dv/tests/eq_top`` and
+``dv/tests/unit/eq_err``), at 8 lanes into ``build/coverage/eq``. The same 90%
+of lines and branches holds for every ``rtl/nc_eq_*.sv`` file with a module,
+and its exclusions are rows of ``dv/coverage/eq_exclusions.csv``. Runs that
+set a lane count other than 8 in their environment (``test_eq_err_full``) are
+left out of it, and run in ``make test`` only. The equalizer has no test plan
+of cover points yet.
+
 Formal proofs
 -------------
 
@@ -90,12 +99,44 @@ are not vacuous.
        one beat error
      - none
      - 8
+   * - ``nc_eq_csr_formal``
+     - ``nc_eq_csr``
+     - the active bank switches in the cycle after an accepted commit and
+       only then, a commit inside ``COMMIT_HOLD`` ends with PSLVERR and
+       changes neither bank, the active bank is never written and the old one
+       not during the hold, an accepted commit loads the staging copy, and
+       COMMIT_COUNT and REFUSE_COUNT read the harness's own counts
+     - APB4 transfers that hold address, direction, data and strobes from
+       setup until ready
+     - 2
+   * - ``nc_eq_taps_formal``
+     - ``nc_eq_taps``
+     - a load, centre or orthogonal restart sets every accumulator to its
+       value and ``h_prev`` to it, whatever update lands with it, no update
+       landing in the ``D_ADAPT`` cycles from the command changes anything,
+       a later update moves ``h_prev`` to ``h`` and ``h`` to the clamped sum
+       of the unit's own step and leak terms, nothing changes without a
+       command or an update, and every component stays within
+       ``-(2^23 - 1) .. 2^23 - 1``
+     - none, the gradients are free
+     - 3
 
 The harnesses add invariants of their own where induction needs them, for
 example that the in-flight counts equal the beats in the return queue, and
 these are proved with the rest. A harness counts as passed only if its
 ``prove`` task ends in a successful k-induction and its ``cover`` task
 reaches every cover statement. No proof is bounded.
+
+The equalizer's harnesses are bound into their units. Their concurrent
+versions run in the simulator in ``test_eq_taps`` and ``test_eq_registers``,
+whose ``runs.ini`` sections add them as sources. The tap harness checks the
+value of an update against the unit's own registered step and leak terms,
+because proving its own rounding equal took minutes for a single tap; the
+simulation assertion checks the full rounding of all 120 components. Yosys
+makes tables such as the register decode into ROMs whose contents start free
+in the induction step, which gives false failures, so both harnesses map ROMs
+to logic first (``memory_map -rom-only``). The tap proof runs on Bitwuzla,
+which closes it in under a minute where Yices had not ended after nine.
 
 Mutants
 -------
@@ -153,6 +194,14 @@ RTL, and a failure there fails the target. A survivor is resolved only by a
 new test, by an eqy proof that its module, taken as one partition, is equal
 to the unchanged one (``equivalent.csv``), or by one of at most two written waivers
 (``waivers.csv``).
+
+The equalizer has a table of its own, ``dv/mutants/eq_mutants.csv``, with ids
+``e01`` on, drawn by ``draw.py --block eq`` from the ``rtl/nc_eq_*.sv`` files
+alone and run by ``run.py --block eq`` after Neath-CPR's table, with
+``eq_equivalent.csv`` and ``eq_waivers.csv`` in the same roles. Neath-CPR's
+draws take no equalizer file. Sources that a ``runs.ini`` names under
+``rtl/`` are taken from the copy, like the file lists, and an eqy proof that
+runs past ten minutes counts as not proved.
 
 Layout, equivalence and gate level
 ----------------------------------

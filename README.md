@@ -11,6 +11,11 @@ configurations in one symbol. The algorithm follows "Improved Linewidth
 Tolerant Carrier Phase Recovery Based on Polar MAP Metric Estimate" (Sales,
 Faruk and Savory), Sections 2 to 4.
 
+The repository also holds Neath-CPR's first companion block, a 2x2 MIMO
+butterfly equalizer with CMA, radius-directed and decision-directed LMS that
+feeds Neath-CPR's input and is usable alone. It is described under
+[2x2 MIMO equalizer](#2x2-mimo-equalizer) below.
+
 ```
              +------------------------------ symbol FIFO ------------------------------+
              |                                                                         v
@@ -56,9 +61,10 @@ register header is `sw/nc_regs.h`.
 
 ## Release
 
-This is release 1.0. The block has every feature of its requirements. It
-passes lint, elaboration, the tests, coverage, the formal proofs and the
-mutants in CI, and full-size synthesis (`make synth`), layout (`make pnr`),
+This is release 1.0 of Neath-CPR. The block has every feature of its
+requirements. It passes lint, elaboration, the tests, coverage, the formal
+proofs and the mutants in CI, and full-size synthesis of its units
+(`make synth`), layout (`make pnr`),
 equivalence of the routed netlists (`make equiv`) and the gate-level runs
 (`make gls`) outside it, with the results below. The known issues at the end
 are aims and limits of the checks that remain open. None of them loses,
@@ -68,12 +74,13 @@ duplicates or corrupts data or hangs the block.
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the 128-lane and 8-lane builds |
+| `make lint` | Verilator `-Wall` and slang on the 128-lane and 8-lane builds of both blocks |
 | `make elab` | elaboration with chip rules: no latch, loop, undriven or multiply driven net |
-| `make test` | unit, top-level and model tests, fixed seeds, assertions on |
+| `make test` | unit, top-level and model tests of both blocks, fixed seeds, assertions on |
 | `make sweep` | SNR penalty of the fixed-point model against the floating-point BPS |
-| `make coverage`, `make formal`, `make mutants` | sign-off checks, see `doc/signoff.rst` |
-| `make synth` | full-size synthesis at the slow ASAP7 corner, unit by unit |
+| `make eq-sweep`, `make eq-targets` | the equalizer's word-length sweep and its convergence and tracking targets, on its models |
+| `make coverage`, `make formal`, `make mutants` | sign-off checks of both blocks, see `doc/signoff.rst` |
+| `make synth` | full-size synthesis of both blocks at the slow ASAP7 corner, unit by unit |
 | `make pnr` | layout at 8 lanes, unit by unit from one configuration and SDC, one report row per unit |
 | `make equiv` | equivalence of each unit's routed netlist with its RTL (`make equiv-UNIT` for one) |
 | `make gls` | the synthesized 8-lane top in a gate-level testbench, from X and against the model |
@@ -196,6 +203,125 @@ to back from the first cycle after reset returned their reset values, and a
 16-QAM stream with gaps and one commit to pMAP came out bit-exact to the
 model (380 beats, epochs 0 and 1 on both polarizations).
 
+## 2x2 MIMO equalizer
+
+The equalizer is the first companion block of Neath-CPR and sits ahead of it
+in the receiver. It takes both polarizations at two samples per symbol, undoes
+the polarization rotation and the residual intersymbol interference with a
+butterfly of four 15-tap T/2-spaced complex filters, and hands 128 symbols per
+clock per polarization to Neath-CPR in the form that Neath-CPR takes. The taps
+adapt blindly with the constant modulus algorithm (CMA) or the radius-directed
+equalizer (RDE), or with decision-directed LMS (DD) once the signal is open,
+where a small blind phase search over the adaptation lanes, derotated by a
+blind frequency estimate, gives the carrier phase of the decisions. The block
+has its own top (`nc_eq_top`, file list `rtl/nc_eq_top.f`), its own APB4 port
+and its own tests, and runs without Neath-CPR.
+
+```
+ i_x_smp, i_y_smp, i_valid (256 samples per polarization and clock)
+   |
+   +--> nc_eq_fir: history, 4 filters x 15 taps, 128 lanes x 2 ----------------> o_x_sym, o_y_sym, o_valid
+   |        ^                     | adaptation lanes 56..71, search lanes 49..78
+   |        |                     v
+   |        |               nc_eq_err: frequency estimate F (nc_eq_freq), carrier
+   |        |               search (nc_eq_search), CMA / RDE / DD error, error power
+   |        |                     |
+   +--> delay line (RAM) ---------+--> nc_eq_grad: 60 complex gradients, loss of signal
+   |                                    |
+   |        +------- tap copies ------- nc_eq_taps: accumulators, update, leak, commands
+   |
+ APB4 <--> nc_eq_csr: staging, two banks, commits, staged taps and snapshot, status, counters
+```
+
+### Features
+
+- 128 output lanes per polarization at 480 MHz from 256 input samples per
+  polarization and clock, one input valid for both polarizations, one clock
+  and one synchronous active-low reset.
+- Four 15-tap T/2-spaced complex filters of 10-bit taps from 24-bit
+  accumulators, with the sample history carried across valid gaps, so the
+  output never depends on where the gaps fall.
+- CMA, RDE and DD-LMS on 16 adaptation lanes per polarization, QPSK, 16-, 64-
+  and 256-QAM, a programmable grid step and CMA radius, power-of-two step
+  sizes and error scales per mode, leak and freeze.
+- DD decisions from a 32-phase Euclidean blind phase search over a window of
+  up to 15 lanes, on lanes derotated by a blind frequency estimate that can be
+  read, held and written.
+- Adaptation suspended on loss of signal, with a status bit per polarization,
+  so that the taps survive any length of zero input.
+- Tap load, capture, centre and orthogonal restart on all 60 taps in one cycle,
+  with every update of a beat that read the old taps discarded.
+- Live reconfiguration through two register banks and a bank tag carried by
+  every beat from its entry to its tap update.
+- Fixed latency of 8 cycles in every mode, no stall, no output backpressure.
+
+The output has no backpressure and the input no ready signal: a beat leaves
+8 cycles after it enters, and the receiver must take it. Ports and registers
+are in `doc/equalizer_interface.rst`, the bit-exact arithmetic and timing of
+every unit in `doc/equalizer_specification.rst`, the review of its plan and
+specification in `doc/design_review.rst`, and the C register header is
+`sw/nc_eq_regs.h`. The reset settings are those of 16-QAM at a grid step of
+48 output counts, the scale of Neath-CPR's own reset bank.
+
+### Measured results
+
+Each figure names the make target that measured it. SNR figures are Es/N0
+with 2x10^5 symbols per point, BER counted after the floating-point BPS of
+Neath-CPR's model and differential decoding.
+
+| quantity | target | measured | make target |
+|---|---|---|---|
+| latency, every mode, with and without gaps | at most 16 cycles, fixed | 8 cycles, one output per input beat, in every test | `make test` |
+| RTL against the bit-exact model | every output and captured tap | bit-exact in all 57 top-level and 6 error-unit tests, 128 and 8 lanes | `make test` |
+| fixed-point penalty at a BER of 1e-2, 16-QAM, DD after CMA, DGD 0.5 symbol, dvTs 1e-4, random rotation | within 0.3 dB | +0.03 dB (17.12 against 17.10 dB) | `make eq-sweep` |
+| convergence from the centre spike, CMA then DD, 20 random rotations, default settings | converges and holds DD | 20 of 20, median 425 beats, worst 950 | `make eq-targets` |
+| DD under a rotation of 100 krad/s, 16-QAM | held | held, +0.22 dB; fastest rate held 200 krad/s | `make eq-targets` |
+| re-convergence after 1 ms of zero input with valid high, leak shift 12 | re-converges in CMA | taps kept, open at once (0 beats) | `make eq-targets` |
+| 200 MHz offset, DD held in every format at the SNR of a BER of 1e-2 and 3 dB above, default step sizes | held | held in QPSK, 16- and 64-QAM, not in 256-QAM at 25.4 dB (known issues) | `make eq-targets` |
+
+With a 200 MHz offset, the share of wrong DD decisions is printed against a
+slicer given the true phase (`make eq-targets`, default step sizes unless
+stated).
+
+| format | Es/N0 (dB) | wrong DD decisions | with the true phase |
+|---|---|---|---|
+| QPSK | 7.3 / 10.3 | 3.2 / 0.3% | 2.0 / 0.2% |
+| 16-QAM | 13.9 / 16.9 | 10.5 / 1.6% | 6.0 / 0.8% |
+| 64-QAM | 19.7 / 22.7 | 40.9 / 9.1% | 26.3 / 4.2% |
+| 256-QAM | 25.4 / 28.4 | 79.5 / 63.2% (DD lost at 25.4) | 72.8 / 50.9% |
+| 256-QAM, `MU_CMA` 8, `MU_DD` 10 | 25.4 / 28.4 | 49.6 / 32.1% | 33.2 / 15.1% |
+
+The word-length sweep (`make eq-sweep`) shortens one word at a time and then
+all together, with the shifts moved so that the loop gain stays the same. Only
+the tap width matters: 9-bit taps cost +0.09 dB and 8-bit taps +0.31 dB, a
+22-bit accumulator, 10-bit error, 2 fractional bits of the DD term and a
+10-bit metric each cost +0.02 to +0.03 dB, and all of these together +0.09 dB.
+The block keeps the widths of the specification.
+
+Full-size synthesis at the slow ASAP7 corner and 480 MHz runs unit by unit
+(`make synth`), with the filter's lane kept as a module and built once, as
+Neath-CPR's metric lane is, and its border paths timed in a 16-lane build.
+
+| unit | cells | registers | macros | slack (ps) |
+|---|---|---|---|---|
+| nc_eq_fir | 6,102,820 | 483,684 | 0 | +11 |
+| nc_eq_fir, 16 lanes (border paths) | 774,404 | 60,884 | 0 | +53 |
+| nc_eq_err | 3,118,116 | 376,297 | 9 | -305 (known issues) |
+| nc_eq_grad | 974,919 | 100,870 | 26 | +1 |
+| nc_eq_taps | 132,736 | 15,848 | 0 | +5 |
+| nc_eq_csr | 16,703 | 3,556 | 0 | +3 |
+| block | 10,345,294 | 980,255 | 35 | |
+
+The equalizer's sign-off checks run at 8 lanes beside Neath-CPR's
+(`doc/signoff.rst`). Its tests reach 100% of the lines and branches of every
+`rtl/nc_eq_*.sv` file, with six written exclusions (`make coverage`), and of
+its 30 mutants 28 are killed, 1 is proved equivalent by eqy and 1 is waived
+(`make mutants`). The commit rules of the register unit and the commands and
+discard window of the tap unit are proved by k-induction (`make formal`).
+
+Layout, routed equivalence and gate-level runs have not been made for the
+equalizer.
+
 ## Known issues
 
 | issue | reason |
@@ -212,18 +338,24 @@ model (380 beats, epochs 0 and 1 on both polarizations).
 | `nc_window` keeps the 150 ps port clock and 33,311 input hold buffers, about 5% of its area (`make pnr`) | Its clock tree comes out at 360 to 417 ps at WC and 197 to 239 ps at BC, further apart than the port budgets allow for with one port clock figure. Two figures near its own tree were laid out and both missed hold at BC on the tag outputs: 270 ps by 9.9 ps (9,989 input hold buffers) and 320 ps by 36.7 ps (3,315). The flow's own option that makes the port clock follow the tree at each corner has not been tried. |
 | `nc_unwrap` keeps the 150 ps port clock and 242 output hold buffers (`make pnr`) | At 96 ps, about its own tree at WC, the outputs missed hold at BC by 1.7 ps, because the tree comes out at 43 to 51 ps there and the outputs leave straight from registers. A figure between the two has not been run. |
 | `nc_csr`, `nc_metric_lane` and `nc_polar` keep 173, 163 and 17 hold buffers at their inputs, and `nc_out` 2,039 at its ports (`make pnr`) | The figures of the first three lie below the trees that came out at WC, and figures nearer those trees have not been run. The tree of `nc_out` spans 117 to 205 ps at WC, so no figure suits both its early and late registers, and it keeps 150 ps. |
+| The equalizer's error unit `nc_eq_err` misses 480 MHz at full size by 305 ps (`make synth`), so `make synth` fails | Two attempts were made: the frequency estimate's fourth power was given two stages, and its angle one CORDIC iteration a stage, after which the unit met with +35 ps at 8 lanes. Flat at 128 lanes (3.1 million cells) the whole-unit timing still puts the first CORDIC iteration at -305 ps, and with the frequency estimate and the search kept as modules an earlier version missed by 113 ps. By the tool's per-module estimate the unit's stages hold about 2.0 ns of logic, against the plan's 1.5 ns. The fix is one more register in the derotation, decision, argmin and frequency-product stages and narrower CORDIC words, with the model following the new latencies. |
+| In 256-QAM with a 200 MHz offset, DD is not held at the SNR of a BER of 1e-2 (25.4 dB) with the default step sizes (`make eq-targets`, which fails on this row) | The defaults were chosen on 16-QAM. With `MU_CMA` 8 and `MU_DD` 10 DD holds at both SNRs, with 49.6 and 32.1% wrong decisions against 33.2 and 15.1% with the true phase. Those step sizes were tried after this failure was seen, and the failing row stays in the target run. |
+| The share of wrong DD decisions with a 200 MHz offset is well above that of a slicer given the true phase at 64- and 256-QAM (`make eq-targets`) | At the SNR of a BER of 1e-2, 40.9% against 26.3% at 64-QAM. The target asks only that DD holds and that the shares are printed. |
+| The equalizer has no test plan with cover points, and no layout, routed equivalence or gate-level run | Its lines and branches are measured (`make coverage`). `make pnr`, `make equiv` and `make gls` take Neath-CPR's units only. |
+| A counter clear or an ERRORS write that meets an event in the same cycle is specified but not tested | The model follows the rule, and the register tests check each clear after the traffic has stopped. |
+| `make synth` has not been run on both blocks in one call | Neath-CPR's figures above are from its release synthesis, before the RAM wrapper's reads past its depth were defined (which adds a registered range mask in `nc_out`). The equalizer's figures are from one run of its units. |
 | The CORDIC keeps two fractional bits, and its angle error grows to about 30 counts below a magnitude of 40 | It matters only for the inner rings of 256-QAM, and the 256-QAM figures above include it. |
 
 ## Layout
 
 | folder | contents |
 |---|---|
-| `rtl/` | SystemVerilog, one module per file, file list `nc_top.f` |
-| `dv/model/` | Python model: channel, floating-point BPS, bit-exact fixed-point twin, SNR sweep |
-| `dv/tests/` | cocotb testbenches, unit (`unit/`) and top level (`top/`) |
+| `rtl/` | SystemVerilog, one module per file, file lists `nc_top.f` and `nc_eq_top.f` |
+| `dv/model/` | Python models: `ncmodel` (channel, floating-point BPS, bit-exact twin, SNR sweep) and `eqmodel` (channel, floating-point equalizer, bit-exact twin, sweep, targets) |
+| `dv/tests/` | cocotb testbenches, unit (`unit/`) and top level (`top/` and `eq_top/`) |
 | `dv/formal/`, `dv/mutants/`, `dv/coverage/` | sign-off harnesses and tables |
-| `doc/` | specification, interface, design review, sign-off |
+| `doc/` | specifications, interfaces, design review, test plan, sign-off |
 | `syn/` | SDC and layout settings |
-| `sw/` | register header |
+| `sw/` | register headers `nc_regs.h` and `nc_eq_regs.h` |
 | `scripts/` | generators of the two constant tables in `rtl/` |
 | `tools/` | everything that names the synthesis, layout, simulation and equivalence tools |
