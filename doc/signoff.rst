@@ -310,9 +310,9 @@ then match the model bit for bit, with epochs 0 and 1 on both outputs.
 Results
 -------
 
-The figures of coverage, formal proofs and mutants below come from one run of
-``.ci/run`` on a clean clone, at 8 lanes, on six cores of an 8-core machine
-while a second run used the other two.
+The figures below come from one run of ``.ci/run`` on a clean clone, at
+8 lanes, on six cores of an 8-core machine while the equalizer's share was
+timed on the other two.
 
 .. list-table::
    :header-rows: 1
@@ -321,17 +321,23 @@ while a second run used the other two.
      - result
      - time
    * - ``make coverage``
-     - 16 runs merged, 100% of lines and 100% of branches over all files,
-       80 of 80 cover points hit
-     - 737 s
+     - Neath-CPR: 16 runs merged, 100% of lines and 100% of branches over all
+       files, 80 of 80 cover points hit. Equalizer: 9 runs merged, 100% of
+       lines and 100% of branches over all files, six written exclusions
+     - 714 s
    * - ``make formal``
-     - 8 of 8 tasks passed (4 proofs by k-induction, 4 cover tasks)
-     - 46 s
+     - 12 of 12 tasks passed (6 proofs by k-induction, 6 cover tasks)
+     - 123 s
    * - ``make mutants``
-     - 30 mutants: 25 killed, 4 proved equivalent by eqy, 1 waived
-     - 200 s
+     - Neath-CPR: 30 mutants, 25 killed, 4 proved equivalent by eqy, 1 waived.
+       Equalizer: 30 mutants, 28 killed, 1 proved equivalent by eqy, 1 waived
+     - 302 s
 
 Mutants m07 and m08 widen a slice beyond its field, m13 moves a clamp to a
 value where both forms agree, and m24 only gates the RAM wrapper's
 simulation checks, which synthesis drops. The m18 waiver is in
-``waivers.csv``.
+``waivers.csv``. Mutant e19 sticks a register that feeds only an assertion of
+the slicer and is proved equivalent. The e26 waiver (``eq_waivers.csv``)
+rounds a value that only a range assertion reads: without assertions the
+faulty and unchanged frequency estimator give the same netlist, but eqy's
+proof of the whole unit did not end within ten minutes.

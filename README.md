@@ -330,7 +330,7 @@ equalizer.
 | The metric is 10.96 million cells per polarization (`make synth`), above the aim of half its former 19.3 million (9.7 million) | Two sizings were synthesized: the root form at the first word lengths (8-bit table root, 2 fractional bits of `a`) gave 13.0 million, and the swept word lengths gave 10.85 million with one fractional bit of `a` and 10.96 million with the integer `a` that is built. A coarser angle distance on top of them measured +0.24 dB for 256-QAM in pMAP, above its former +0.23 dB, and a 10-bit metric, which would change the reset bank, was only screened at 5x10^4 symbols. The cells are 82% of the metric. |
 | The block is 28.3 million cells, above the planned 5 to 15 million | The metric array is 21.9 million of it. |
 | 256-QAM misses 0.3 dB against the floating-point BPS in the Euclidean metric (+0.35 dB, pMAP +0.23 dB) | Five candidate rings are kept for area. Seven would give -0.01 dB (Euclidean) and +0.10 dB (pMAP). The requirement's 0.3 dB applies to 16- and 64-QAM, which hold it. |
-| CI takes 66 minutes on two cores, above the 60 asked there, and 35 minutes on six, above the aims of ten minutes for lint, elab and test and half an hour for all six targets | On a clean clone, `.ci/run` passed in 3,987 s restricted to two cores (lint 240 s beside the others, elab 8, test 2,293, coverage 1,060, formal 87, mutants 539), and in 2,089 s on the other six cores of the machine at the same time (lint 174, elab 6, test 1,100, coverage 737, formal 46, mutants 200). No eight-core run was made after the changes. The same two cores took 4,667 s before this round (mutants 1,054 s) and about 2.6 hours before the models were shared. Nearly all of the test time is the simulator: a compiled model with concurrent assertions under cocotb runs in a slower form, about 60 times slower than without them (`tools/README.rst`), and the tests keep their assertions. Replaying each test's recorded inputs in a testbench without cocotb, with the assertions on, would keep the faster form. It has not been built. |
+| CI is not measured whole on two cores since the equalizer joined it, and Neath-CPR's share alone took 66 minutes there, above the 60 asked | On a clean clone, `.ci/run` with both blocks passed in 1,803 s on six cores of the machine (lint 134 s beside the others, elab 6, test 658, coverage 714, formal 123, mutants 302). The equalizer's share, run at the same time on the other two cores, took 847 s (lint 37, elab 2, tests 127, coverage 396, formal 128, mutants 157), within the 25 minutes allowed for it. Neath-CPR's share took 3,987 s on two cores in its last measurement, so the whole run is estimated at about 81 minutes there, within the 120-minute limit; this sum was not run as one. Nearly all of Neath-CPR's test time is the simulator: a compiled model with concurrent assertions under cocotb runs in a slower form, about 60 times slower than without them (`tools/README.rst`), and the tests keep their assertions. Replaying each test's recorded inputs in a testbench without cocotb would keep the faster form. It has not been built. |
 | Coverage is measured at 8 lanes only | A 128-lane Verilator build of the top does not finish on a 24 GB machine. The lines and branches are the same at both sizes. |
 | The random-commit test counts slips far from a switch instead of failing on them | At 20 dB, epochs drawn with N = 3 and pMAP slip on their own (6 in 52 commits, also in the model with no commit). Slips within 159 symbols of a switch fail the test. |
 | OpenROAD's own design rule check, run on the final layouts as DEF, reports 503 items in seven units where the flow's check of the same layouts reports none | Corner spacing items on M2 and M3 (129) come from its reading of the corner rule as the larger axis gap, and the min-width items (3) are routing patches that overlap a wider wire end, so neither is a violation (`doc/signoff.rst`). Corner spacing items on M4 and M6 (6) and end-of-line, keep-out and spacing items on M1 to M4 (365, nearly all between shapes of one net) have not been explained, although the platform's KLayout deck flags none of the places of OpenROAD's items in `nc_fot`. `nc_window` was not checked this way, because the machine ran out of memory when the check had reached 11 GB. |
