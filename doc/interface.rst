@@ -9,7 +9,8 @@ the staging registers into the idle bank and switches both polarizations to it
 at one beat index, under a new epoch number that every output beat carries.
 
 The arithmetic of the datapath is in the specification. This document covers
-what is seen at the ports and registers.
+what is seen at the ports and registers of Neath-CPR. The equalizer, a block
+of its own, has its ports and registers in ``equalizer_interface.rst``.
 
 Ports
 -----

@@ -8,7 +8,8 @@ distance or the polar MAP (pMAP) distance, removes a residual frequency offset
 with a second-order tracking loop, and derotates, slices and differentially
 decodes the symbols. The algorithm follows "Improved Linewidth Tolerant Carrier
 Phase Recovery Based on Polar MAP Metric Estimate" (Sales, Faruk and Savory),
-Sections 2 to 4. Ports and registers are in ``interface.rst``.
+Sections 2 to 4. Ports and registers are in ``interface.rst``. The
+equalizer is specified in ``equalizer_specification.rst``.
 
 This document gives every number and rule that a bit-exact model of the block
 needs. All arithmetic is on integers. ``>>`` is a shift towards minus infinity
