@@ -191,8 +191,9 @@ lands. COMMIT_COUNT and REFUSE_COUNT count from the end of the access cycle.
 A clear wins over an event counted at the end of the same cycle, and an event
 that sets a sticky flag wins over a write of 1 to ERRORS in the same cycle.
 Whether an event seen less than four cycles before a clear is counted is not
-specified, so software reads counters around a clear only after the traffic
-has stopped for four cycles. CTRL.CLEAR also wins over an EPM update at the
+specified, so software reads counters around a clear only after the last
+update has landed and four more cycles have passed, 44 cycles after the last
+input beat (``TAP_WRITE`` + 4). CTRL.CLEAR also wins over an EPM update at the
 end of its access cycle.
 The staged taps and snapshot keep their values across commits.
 
@@ -204,7 +205,7 @@ GRID, R2, MU, ERRSH, FREQ_CTRL and LOS_THR) into the idle bank at the end of
 its access cycle ``W``, and every beat that enters from cycle ``W + 1`` on uses
 the new bank in every step up to its tap update. Beats that entered earlier
 finish under the old bank. STATUS.HOLDING is high from cycle ``W + 1`` to
-cycle ``W + COMMIT_HOLD - 1`` (``COMMIT_HOLD`` = 37), and a commit whose access
+cycle ``W + COMMIT_HOLD - 1`` (``COMMIT_HOLD`` = 46), and a commit whose access
 cycle falls in that interval is refused: it ends with PSLVERR, sets
 ERRORS.REFUSED, counts in REFUSE_COUNT and changes nothing else. An accepted
 commit counts in COMMIT_COUNT. Staging registers may be written at any time and

@@ -215,7 +215,7 @@ The angle of the fourth power is four times the phase step per symbol, and
 units of 2^-18 turn. It covers steps up to an eighth of a turn per symbol.
 
 A beat entering in cycle ``e`` reads ``F`` in cycle ``e + FREQ_READ`` (8). Its
-update writes ``F`` at the end of cycle ``e + FREQ_WRITE`` (29), and its
+update writes ``F`` at the end of cycle ``e + FREQ_WRITE`` (46), and its
 averaging register update is complete before that. A write of ``FREQ_X`` or
 ``FREQ_Y`` over the register port in access cycle ``W`` sets ``F`` at the end
 of cycle ``W + 1``, and where it meets an update in the same cycle the write
@@ -239,9 +239,9 @@ Tap update
 ----------
 
 The update of a beat changes all 120 accumulator components at the end of cycle
-``e + TAP_WRITE``, with ``TAP_WRITE = 37``. A beat entering in cycle ``e'``
+``e + TAP_WRITE``, with ``TAP_WRITE = 40``. A beat entering in cycle ``e'``
 therefore first sees the update of the beat of cycle ``e`` when
-``e' >= e + D_ADAPT``, with ``D_ADAPT = 39``. Each component takes
+``e' >= e + D_ADAPT``, with ``D_ADAPT = 42``. Each component takes
 
 ``h = clamp(h - rs(g, MU) - L, -(2^23 - 1), 2^23 - 1)``
 
@@ -302,7 +302,7 @@ For each valid beat and polarization, ``P = (sum over the adaptation lanes of
 ei^2 + eq^2) >> log2(ADAPT_LANES)``, and the monitor takes
 ``EPM = EPM + ((P - EPM) >> 8)``. It is 28 bits, unsigned, and cleared by
 reset. It runs for every valid beat, frozen or suspended ones included. The
-update of the beat of cycle ``e`` is made at the end of cycle ``e + 34``, and a
+update of the beat of cycle ``e`` is made at the end of cycle ``e + 38``, and a
 clear in the same cycle wins over it.
 
 Settings and banks
@@ -314,8 +314,9 @@ its filter output to its tap update. A commit written in access cycle ``W``
 copies the staging registers into the idle bank at the end of ``W`` and makes it
 the active bank from cycle ``W + 1``. Every use of a bank by a beat falls in
 cycles ``e + 1 .. e + TAP_WRITE``, so the old bank is in use until the end of
-cycle ``W + TAP_WRITE``. A commit whose access cycle is less than
-``COMMIT_HOLD = TAP_WRITE`` cycles after that of the previous accepted commit
+cycle ``W + TAP_WRITE``, and its beats write ``F`` until the end of cycle
+``W + FREQ_WRITE``. A commit whose access cycle is less than
+``COMMIT_HOLD`` cycles (46) after that of the previous accepted commit
 is refused. Reset makes bank 0 active and loads the staging copy and both
 banks with the defaults below.
 
@@ -341,6 +342,42 @@ field             default    use
 ``LOS_THR``       1024       loss-of-signal power threshold
 ================  =========  ====================================================
 
+Settings per format
+-------------------
+
+The reset values suit 16-QAM. For each format, software stages the settings
+below and commits them with ``MODE`` set to CMA, and once the signal is open it
+commits them again with ``MODE`` set to DD and ``FHOLD`` as the last row gives.
+``FHOLD`` is 0 in the CMA commit. The 16-QAM row, which was chosen with a
+frequency offset, differs from the reset values in ``MU_DD``, ``CAR_N`` and
+``FHOLD`` in DD.
+
+=================  ======  ======  ======  =======
+field              QPSK    16-QAM  64-QAM  256-QAM
+=================  ======  ======  ======  =======
+``G``              96      48      28      14
+``R2``             18432   30413   45472   46491
+``MU_CMA``         6       6       8       8
+``MU_RDE``         6       6       8       8
+``MU_DD``          8       7       10      8
+``ERRSH_CMA``      12      12      12      12
+``ERRSH_RDE``      12      12      12      12
+``ERRSH_DD``       0       0       0       0
+``CAR_N``          7       7       7       5
+``FAVG``           8       8       12      10
+``ZSH``            5       5       5       5
+``FHOLD`` in DD    0       1       0       0
+=================  ======  ======  ======  =======
+
+The rows hold for an input at which the centre spike shows a grid step of 96,
+48, 24 and 12 (QPSK to 256-QAM), so a larger ``G`` raises the gain of the
+taps. ``R2`` is the mean of ``|a|^4`` over the mean of ``|a|^2`` for the points
+``a`` of the format at step ``G``, rounded to an integer. The rows were chosen with a residual offset
+of 200 MHz, a linewidth of ``dvTs = 1e-4`` and 3,000 beats of CMA before DD, for
+the fewest wrong DD decisions at 0.5 dB below to 2.5 dB above the SNR of a BER
+of 1e-2. RDE was not run, so ``MU_RDE`` and ``ERRSH_RDE`` follow the CMA
+values, and ``ZSH`` was not varied.
+
 Latency and flow
 ----------------
 
@@ -348,3 +385,100 @@ The datapath has no stall. A beat entering in cycle ``e`` leaves with
 ``o_valid`` high in cycle ``e + LATENCY``, ``LATENCY = 8``, in every mode and
 for any pattern of gaps. Nothing in the output depends on where the gaps fall
 except through the entry cycles in the rules above.
+
+Error unit pipeline
+~~~~~~~~~~~~~~~~~~~
+
+The cycle numbers above follow from the stages of the error unit
+(``nc_eq_err``), which the package ``nc_eq_pkg`` holds as ``EQ_LAT_SEARCH``
+(23) and ``EQ_LAT_ERR`` (27). The unit takes a beat from the filter output in
+cycle ``e + 8``. The table gives the cycle at whose end each step of a beat is
+registered. The search and the frequency estimate run side by side up to the
+metric, and the adaptation lanes wait in a delay line for the search.
+
+=====================================================================  =========  =================
+step                                                                   ``e +``    unit
+=====================================================================  =========  =================
+search symbols, frequency symbols, ``F`` copied into each search lane  8          search, frequency
+rotation index ``u_k``, products ``z``                                 9          search, frequency
+quarter-wave banks of ``u_k``, ``z1``                                  10         search, frequency
+``trig(u_k)`` and quadrant turn, ``z1^2``                              11         search, frequency
+derotation products, ``z2`` with its sum and difference                12         search, frequency
+``v`` in four copies per lane, partial products of ``z4``              13         search, frequency
+test phase products, ``z4``                                            14         search, frequency
+``w``, sum of ``z4``                                                   15         search, frequency
+levels of ``w``, averaging register                                    16         search, frequency
+distance, ``m = acc >> FAVG``                                          17         search, frequency
+metric, CORDIC fold                                                    18         search, frequency
+window pairs                                                           19         search
+window sums                                                            20         search
+argmin levels 1, 2 and 3, one in each cycle                            21 to 23   search
+winning phase ``bw`` (argmin levels 4 and 5)                           24         search
+index ``32*bw + u_k``, symbol and table of ``bw``                      25         search
+products at ``bw``, banks of the carrier table                         26         search
+``w`` at ``bw``, carrier ``(c, s)``                                    27         search
+levels of the decision, ``G*c`` and ``G*s``                            28         search
+odd multiples of ``G*c`` and ``G*s``                                   29         search
+``dd``                                                                 30         search
+``p`` of the adaptation lanes                                          27         error
+ring, and ``p - R2``                                                   28         error
+``p - R2`` or ``p - q_r * G^2``                                        29         error
+``y * (p - ...)`` in three partial products                            30         error
+low half of ``e_raw + 2^(ERRSH-1)``                                    31         error
+high half of ``e_raw + 2^(ERRSH-1)``                                   32         error
+shift by ``ERRSH``                                                     33         error
+``e``, saturated, read by the gradient in ``e + 35``                   34         error
+lane power ``ei^2 + eq^2``                                             35         error monitor
+two sums of eight lanes, then ``P``                                    36, 37     error monitor
+``EPM``                                                                38         error monitor
+CORDIC iteration ``i`` (0 to 12), low half                             19 + 2i    frequency
+CORDIC iteration ``i``, high half                                      20 + 2i    frequency
+iteration 13, low half of ``y``, and ``z`` after iterations 13 and 14  45         frequency
+iteration 13, high half of ``y``, and ``F``                            46         frequency
+=====================================================================  =========  =================
+
+Every CORDIC iteration adds its 30-bit words in two cycles, the low half
+first, because a full-width carry chain does not fit one cycle at the slow
+corner. The mean ``m`` is registered before the fold, and the error of the mode
+is added to its rounding constant in two cycles, for the same reason.
+Iteration 13 changes ``y`` and ``z``, and iteration 14 only ``z``, by
+``a_14 = 1`` in the direction of the sign of ``y`` after iteration 13. Both
+values of ``z`` after iteration 14 are formed in cycle ``e + 45``, and the
+sign of the high half of ``y`` picks one of them in cycle ``e + 46``.
+Iteration 15 changes nothing, because ``a_15 = 0``.
+
+Each beat takes ``FAVG`` and ``FHOLD`` from its bank when its sum enters the
+averaging register in cycle ``e + 16``, one cycle ahead as registered
+settings, and carries the decision to write ``F`` down the CORDIC pipeline.
+No step after cycle ``e + TAP_WRITE`` reads a bank.
+
+Nets that reach many lanes are registered close to their readers, so that no
+wire crosses the unit within a stage:
+
+- ``F`` is copied into each search lane in cycle ``e + 8``, so the beat still
+  reads ``F`` as it stands in that cycle (``FREQ_READ = 8``).
+- Each derotated symbol ``v`` is registered four times, once for each group of
+  four test phase products.
+- The slicer edges and points of the search and the grid step of the decision
+  are copied into every lane that reads them, in the cycle before their use,
+  from the bank of the beat that will use them. The mode, error shift,
+  rounding constant, ring format and ``R2`` of the error stages and ``FAVG``
+  and ``FHOLD`` of the averaging register are registered one cycle ahead of
+  their use in the same way.
+- The index of each quarter-wave lookup is registered once for each of the
+  four banks of the table.
+- The addresses of the delay line that holds the adaptation lanes are
+  registered copies of its pointer, and its read data are registered before
+  the power ``p`` is formed.
+
+The last two argmin levels compare the four remaining sums in all six pairs
+at once, and the lowest index among the least sums wins, as in the tree.
+
+None of these changes a value. With ``EQ_LAT_ERR = 27``, ``TAP_WRITE =
+8 + 27 + 4 + 1 = 40`` and ``D_ADAPT = 42``. The tap commands discard the
+updates landing in cycles ``X`` to ``X + 41``, and the accumulator saturation
+counter sees an update two cycles after it lands (``e + 42``). ``COMMIT_HOLD``
+is the larger of ``TAP_WRITE`` and ``FREQ_WRITE``, 46, so that a commit is
+refused until every beat of the old bank has also written ``F``. The gradient
+writes the input window of a beat in cycle ``e + 1`` and reads it in cycle
+``e + 33``, so its delay line is 64 words deep.

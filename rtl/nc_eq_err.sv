@@ -34,10 +34,13 @@ module nc_eq_err
   localparam int SHIFT_STAGE = ROUND_STAGE + 1;
   localparam int OUT_STAGE = SHIFT_STAGE + 1;
   localparam int LANE_POW_STAGE = OUT_STAGE + 1;
-  localparam int EPM_STAGE = LANE_POW_STAGE + 1;
+  localparam int POW_HALF_STAGE = LANE_POW_STAGE + 1;
+  localparam int EPM_STAGE = POW_HALF_STAGE + 1;
 
-  localparam int DELAY_DEPTH = 16;
+  // the read data are registered once before the power stage reads them
+  localparam int DELAY_DEPTH = 32;
   localparam int DELAY_ADDR_W = $clog2(DELAY_DEPTH);
+  localparam int DELAY_LAG = DELAY_STAGE - 2;
   localparam int DELAY_WIDTH = 2 * EQ_POLS * ADAPT_LANES * SYM_W;
 
   localparam int THRESHOLDS = NUM_RINGS - 1;
@@ -45,13 +48,17 @@ module nc_eq_err
   localparam int RADIUS_DIFF_W = RING_SCALE_W + 1;
   localparam int RAW_W = RADIUS_DIFF_W + SYM_W;
   localparam int ROUND_W = RAW_W + 1;
-  localparam int PART_LOW_W = RADIUS_DIFF_W / 2;
-  localparam int PART_HIGH_W = RADIUS_DIFF_W - PART_LOW_W;
-  localparam int PROD_LOW_W = SYM_W + PART_LOW_W + 1;
+  localparam int SPLIT_W = ROUND_W / 2;
+  localparam int UPPER_W = ROUND_W - SPLIT_W;
+  localparam int PART_W = (RADIUS_DIFF_W + 2) / 3;
+  localparam int PART_HIGH_W = RADIUS_DIFF_W - 2 * PART_W;
+  localparam int PROD_PART_W = SYM_W + PART_W + 1;
   localparam int PROD_HIGH_W = SYM_W + PART_HIGH_W;
   localparam int DD_RAW_W = DD_W + 2;
   localparam int LANE_POW_W = 2 * ERR_W;
   localparam int POW_SUM_W = LANE_POW_W + $clog2(ADAPT_LANES);
+  localparam int POW_HALF_W = POW_SUM_W - 1;
+  localparam int HALF_LANES = ADAPT_LANES / 2;
   localparam int ADAPT_SHIFT = $clog2(ADAPT_LANES);
   localparam int EPM_STEP_W = EPM_W + 1;
   localparam int EPM_SHIFT = 8;
@@ -66,7 +73,7 @@ module nc_eq_err
     $error("nc_eq_err: pipeline depth does not match EQ_LAT_ERR");
   end
 
-  if (DELAY_STAGE > DELAY_DEPTH || DELAY_STAGE < 2) begin : g_check_delay
+  if (DELAY_LAG >= DELAY_DEPTH || DELAY_LAG < 1) begin : g_check_delay
     $error("nc_eq_err: delay line depth does not cover the search latency");
   end
 
@@ -81,8 +88,8 @@ module nc_eq_err
     return RING_Q_W'(pair >> 1);
   endfunction
 
-  logic                                                    valid_r        [          1:EPM_STAGE];
-  logic                                                    bank_r         [          1:EPM_STAGE];
+  logic                                                    valid_r         [          1:EPM_STAGE];
+  logic                                                    bank_r          [          1:EPM_STAGE];
 
   // symbols of both polarizations
   logic        [     EQ_POLS-1:0][EQ_LANES-1:0][SYM_W-1:0] sym_i;
@@ -91,38 +98,43 @@ module nc_eq_err
   adapt_t                                                  adapt_q;
 
   // delay line
-  logic        [DELAY_ADDR_W-1:0]                          delay_wr_ptr_r;
-  logic        [DELAY_ADDR_W-1:0]                          delay_rd_ptr;
+  logic        [DELAY_ADDR_W-1:0]                          delay_ptr_r;
+  logic        [DELAY_ADDR_W-1:0]                          delay_wr_addr_r;
+  logic        [DELAY_ADDR_W-1:0]                          delay_rd_addr;
   logic        [ DELAY_WIDTH-1:0]                          delay_rd_data;
   adapt_t                                                  delay_i;
   adapt_t                                                  delay_q;
-  adapt_t                                                  y_i_r          [   POW_STAGE:DD_STAGE];
-  adapt_t                                                  y_q_r          [   POW_STAGE:DD_STAGE];
+  adapt_t                                                  y_i_r           [ DELAY_STAGE:DD_STAGE];
+  adapt_t                                                  y_q_r           [ DELAY_STAGE:DD_STAGE];
 
   // per-beat ring tables
   logic        [      GRID_W-1:0]                          grid;
-  eq_format_e                                              threshold_fmt;
-  logic        [   SQ_GRID_W-1:0]                          grid_sq_r      [DELAY_STAGE:POW_STAGE];
-  scale_t                                                  threshold_r    [           THRESHOLDS];
-  scale_t                                                  radius_r       [            NUM_RINGS];
+  eq_format_e                                              threshold_fmt_r;
+  logic        [   SQ_GRID_W-1:0]                          grid_sq_r       [DELAY_STAGE:POW_STAGE];
+  scale_t                                                  threshold_r     [           THRESHOLDS];
+  scale_t                                                  radius_r        [            NUM_RINGS];
 
   // error and rounding by stage
-  eq_format_e                                              radius_fmt;
-  logic        [        R2_W-1:0]                          radius_sq;
-  eq_mode_e                                                ring_mode;
-  eq_mode_e                                                raw_mode;
+  eq_format_e                                              radius_fmt_r;
+  logic        [        R2_W-1:0]                          radius_sq_r;
+  eq_mode_e                                                ring_mode_r;
+  eq_mode_e                                                raw_mode_r;
   eq_mode_e                                                round_mode;
   logic        [     SHIFT_W-1:0]                          errsh_cma;
   logic        [     SHIFT_W-1:0]                          errsh_rde;
   logic        [     SHIFT_W-1:0]                          errsh_dd;
   logic        [     SHIFT_W-1:0]                          round_shift;
   logic signed [     ROUND_W-1:0]                          round_half;
+  logic signed [     ROUND_W-1:0]                          round_half_r    [                    2];
+  logic        [     SHIFT_W-1:0]                          round_shift_r   [                    2];
   logic        [     SHIFT_W-1:0]                          shift_r;
+  logic        [     SPLIT_W-1:0]                          half_low;
+  logic        [     UPPER_W-1:0]                          half_high;
   logic        [     EQ_POLS-1:0]                          dd_valid;
   logic        [     EQ_POLS-1:0]                          dd_bank;
 
   // error power monitor
-  logic        [       EPM_W-1:0]                          epm_r          [              EQ_POLS];
+  logic        [       EPM_W-1:0]                          epm_r           [              EQ_POLS];
 
   assign sym_i[0] = i_x_sym_i;
   assign sym_q[0] = i_x_sym_q;
@@ -134,16 +146,23 @@ module nc_eq_err
     assign adapt_q[pol] = sym_q[pol][ADAPT_LAST:ADAPT_FIRST];
   end
 
-  // adaptation lanes wait for the carrier search in the delay line
-  assign delay_rd_ptr = delay_wr_ptr_r - DELAY_ADDR_W'(DELAY_STAGE - 1);
-
+  // Adaptation lanes wait for the carrier search in the delay line. Its
+  // macros are addressed from a registered copy of the pointer, so that the
+  // pointer's own increment does not wait for the wires to every macro. The
+  // copy leaves reset one word behind the pointer, and the read address stays
+  // a fixed distance from the write address in every cycle, also before the
+  // first reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      delay_wr_ptr_r <= '0;
+      delay_ptr_r <= '0;
+      delay_wr_addr_r <= '1;
     end else begin
-      delay_wr_ptr_r <= delay_wr_ptr_r + 1'b1;
+      delay_ptr_r <= delay_ptr_r + 1'b1;
+      delay_wr_addr_r <= delay_ptr_r;
     end
   end
+
+  assign delay_rd_addr = delay_wr_addr_r - DELAY_ADDR_W'(DELAY_LAG);
 
   nc_ram_1r1w #(
       .WIDTH(DELAY_WIDTH),
@@ -151,29 +170,29 @@ module nc_eq_err
   ) u_delay (
       .i_clk    (i_clk),
       .i_wr_en  (1'b1),
-      .i_wr_addr(delay_wr_ptr_r),
+      .i_wr_addr(delay_wr_addr_r),
       .i_wr_data({adapt_i, adapt_q}),
       .i_rd_en  (1'b1),
-      .i_rd_addr(delay_rd_ptr),
+      .i_rd_addr(delay_rd_addr),
       .o_rd_data(delay_rd_data)
   );
 
   assign {delay_i, delay_q} = delay_rd_data;
 
   always_ff @(posedge i_clk) begin
-    y_i_r[POW_STAGE] <= delay_i;
-    y_q_r[POW_STAGE] <= delay_q;
-    for (int stage = POW_STAGE + 1; stage <= DD_STAGE; stage++) begin
+    y_i_r[DELAY_STAGE] <= delay_i;
+    y_q_r[DELAY_STAGE] <= delay_q;
+    for (int stage = DELAY_STAGE + 1; stage <= DD_STAGE; stage++) begin
       y_i_r[stage] <= y_i_r[stage-1];
       y_q_r[stage] <= y_q_r[stage-1];
     end
   end
 
   // squared grid step, then ring thresholds and radii
-  assign grid          = i_banks[bank_r[DELAY_STAGE-1]].grid;
-  assign threshold_fmt = i_banks[bank_r[DELAY_STAGE]].fmt;
+  assign grid = i_banks[bank_r[DELAY_STAGE-1]].grid;
 
   always_ff @(posedge i_clk) begin
+    threshold_fmt_r <= i_banks[bank_r[DELAY_STAGE-1]].fmt;
     grid_sq_r[DELAY_STAGE] <= SQ_GRID_W'(grid * grid);
     for (int stage = DELAY_STAGE + 1; stage <= POW_STAGE; stage++) begin
       grid_sq_r[stage] <= grid_sq_r[stage-1];
@@ -182,8 +201,9 @@ module nc_eq_err
 
   for (genvar ring = 0; ring < THRESHOLDS; ring++) begin : g_threshold
     always_ff @(posedge i_clk) begin
-      if (ring < ring_count(threshold_fmt) - 1) begin
-        threshold_r[ring] <= RING_SCALE_W'(ring_mid(threshold_fmt, ring) * grid_sq_r[DELAY_STAGE]);
+      if (ring < ring_count(threshold_fmt_r) - 1) begin
+        threshold_r[ring] <=
+            RING_SCALE_W'(ring_mid(threshold_fmt_r, ring) * grid_sq_r[DELAY_STAGE]);
       end else begin
         threshold_r[ring] <= '1;
       end
@@ -192,20 +212,15 @@ module nc_eq_err
 
   for (genvar ring = 0; ring < NUM_RINGS; ring++) begin : g_radius
     always_ff @(posedge i_clk) begin
-      radius_r[ring] <= RING_SCALE_W'(ring_q(radius_fmt, ring) * grid_sq_r[POW_STAGE]);
+      radius_r[ring] <= RING_SCALE_W'(ring_q(radius_fmt_r, ring) * grid_sq_r[POW_STAGE]);
     end
   end
 
-  // bank fields of each error stage
-  assign radius_fmt = i_banks[bank_r[POW_STAGE]].fmt;
-  assign radius_sq  = i_banks[bank_r[POW_STAGE]].r2;
-  assign ring_mode  = i_banks[bank_r[RING_STAGE]].mode;
-  assign raw_mode   = i_banks[bank_r[DD_STAGE]].mode;
-
-  assign round_mode = i_banks[bank_r[RAW_STAGE]].mode;
-  assign errsh_cma  = i_banks[bank_r[RAW_STAGE]].errsh_cma;
-  assign errsh_rde  = i_banks[bank_r[RAW_STAGE]].errsh_rde;
-  assign errsh_dd   = i_banks[bank_r[RAW_STAGE]].errsh_dd;
+  // bank fields of each error stage, registered one cycle ahead of their use
+  assign round_mode = i_banks[bank_r[DD_STAGE-1]].mode;
+  assign errsh_cma  = i_banks[bank_r[DD_STAGE-1]].errsh_cma;
+  assign errsh_rde  = i_banks[bank_r[DD_STAGE-1]].errsh_rde;
+  assign errsh_dd   = i_banks[bank_r[DD_STAGE-1]].errsh_dd;
 
   always_comb begin
     case (round_mode)
@@ -217,8 +232,19 @@ module nc_eq_err
   end
 
   always_ff @(posedge i_clk) begin
-    shift_r <= round_shift;
+    radius_fmt_r <= i_banks[bank_r[POW_STAGE-1]].fmt;
+    radius_sq_r <= i_banks[bank_r[POW_STAGE-1]].r2;
+    ring_mode_r <= i_banks[bank_r[RING_STAGE-1]].mode;
+    raw_mode_r <= i_banks[bank_r[DD_STAGE-1]].mode;
+    round_half_r[0] <= round_half;
+    round_half_r[1] <= round_half_r[0];
+    round_shift_r[0] <= round_shift;
+    round_shift_r[1] <= round_shift_r[0];
+    shift_r <= round_shift_r[1];
   end
+
+  assign half_low  = round_half_r[0][SPLIT_W-1:0];
+  assign half_high = round_half_r[1][ROUND_W-1:SPLIT_W];
 
   for (genvar pol = 0; pol < EQ_POLS; pol++) begin : g_pol
     logic        [SEARCH_LANES-1:0][SYM_W-1:0] search_i;
@@ -228,7 +254,8 @@ module nc_eq_err
     logic        [ ADAPT_LANES-1:0][ERR_W-1:0] err_i_r;
     logic        [ ADAPT_LANES-1:0][ERR_W-1:0] err_q_r;
     logic        [  LANE_POW_W-1:0]            lane_pow_r[ADAPT_LANES];
-    logic        [   POW_SUM_W-1:0]            pow_sum;
+    logic        [  POW_HALF_W-1:0]            pow_half  [          2];
+    logic        [  POW_HALF_W-1:0]            pow_half_r[          2];
     logic        [   POW_SUM_W-1:0]            epm_pow_r;
     logic signed [  EPM_STEP_W-1:0]            epm_diff;
     logic signed [  EPM_STEP_W-1:0]            epm_step;
@@ -280,22 +307,29 @@ module nc_eq_err
       logic signed [RADIUS_DIFF_W-1:0] diff_r;
       logic signed [        SYM_W-1:0] diff_y_i;
       logic signed [        SYM_W-1:0] diff_y_q;
-      logic signed [     PART_LOW_W:0] diff_low;
+      logic signed [         PART_W:0] diff_low;
+      logic signed [         PART_W:0] diff_mid;
       logic signed [  PART_HIGH_W-1:0] diff_high;
-      logic signed [   PROD_LOW_W-1:0] prod_low_i_r;
-      logic signed [   PROD_LOW_W-1:0] prod_low_q_r;
+      logic signed [  PROD_PART_W-1:0] prod_low_i_r;
+      logic signed [  PROD_PART_W-1:0] prod_low_q_r;
+      logic signed [  PROD_PART_W-1:0] prod_mid_i_r;
+      logic signed [  PROD_PART_W-1:0] prod_mid_q_r;
       logic signed [  PROD_HIGH_W-1:0] prod_high_i_r;
       logic signed [  PROD_HIGH_W-1:0] prod_high_q_r;
-      logic signed [        RAW_W-1:0] prod_i;
-      logic signed [        RAW_W-1:0] prod_q;
       logic signed [        SYM_W-1:0] dd_y_i;
       logic signed [        SYM_W-1:0] dd_y_q;
       logic signed [         DD_W-1:0] dd_lane_i;
       logic signed [         DD_W-1:0] dd_lane_q;
       logic signed [     DD_RAW_W-1:0] dd_raw_i;
       logic signed [     DD_RAW_W-1:0] dd_raw_q;
-      logic signed [        RAW_W-1:0] raw_i_r;
-      logic signed [        RAW_W-1:0] raw_q_r;
+      logic signed [      ROUND_W-1:0] term_i        [3];
+      logic signed [      ROUND_W-1:0] term_q        [3];
+      logic        [      SPLIT_W+1:0] low_i;
+      logic        [      SPLIT_W+1:0] low_q;
+      logic        [      SPLIT_W+1:0] low_i_r;
+      logic        [      SPLIT_W+1:0] low_q_r;
+      logic        [      UPPER_W-1:0] upper_i_r     [3];
+      logic        [      UPPER_W-1:0] upper_q_r     [3];
       logic signed [      ROUND_W-1:0] round_i_r;
       logic signed [      ROUND_W-1:0] round_q_r;
       logic signed [      ROUND_W-1:0] scaled_i_r;
@@ -306,8 +340,8 @@ module nc_eq_err
       logic signed [        ERR_W-1:0] err_out_q;
 
       // power of the symbol
-      assign pow_y_i = delay_i[pol][lane];
-      assign pow_y_q = delay_q[pol][lane];
+      assign pow_y_i = y_i_r[DELAY_STAGE][pol][lane];
+      assign pow_y_q = y_q_r[DELAY_STAGE][pol][lane];
 
       always_ff @(posedge i_clk) begin
         pow_r <= POW2_W'(pow_y_i * pow_y_i) + POW2_W'(pow_y_q * pow_y_q);
@@ -328,7 +362,7 @@ module nc_eq_err
       always_ff @(posedge i_clk) begin
         ring_hot_r <= ring_hot;
         ring_pow_r <= pow_r;
-        cma_diff_r <= RADIUS_DIFF_W'(pow_r) - RADIUS_DIFF_W'(radius_sq);
+        cma_diff_r <= RADIUS_DIFF_W'(pow_r) - RADIUS_DIFF_W'(radius_sq_r);
       end
 
       // distance to the radius of the mode
@@ -340,23 +374,26 @@ module nc_eq_err
       end
 
       always_ff @(posedge i_clk) begin
-        if (ring_mode == MODE_RDE) begin
+        if (ring_mode_r == MODE_RDE) begin
           diff_r <= RADIUS_DIFF_W'(ring_pow_r) - RADIUS_DIFF_W'(radius);
         end else begin
           diff_r <= cma_diff_r;
         end
       end
 
-      // constant-modulus and radius-directed product, in two halves of the
+      // constant-modulus and radius-directed product, in three parts of the
       // distance to meet the clock
       assign diff_y_i  = y_i_r[DIFF_STAGE][pol][lane];
       assign diff_y_q  = y_q_r[DIFF_STAGE][pol][lane];
-      assign diff_low  = {1'b0, diff_r[PART_LOW_W-1:0]};
-      assign diff_high = diff_r[RADIUS_DIFF_W-1:PART_LOW_W];
+      assign diff_low  = {1'b0, diff_r[PART_W-1:0]};
+      assign diff_mid  = {1'b0, diff_r[2*PART_W-1:PART_W]};
+      assign diff_high = diff_r[RADIUS_DIFF_W-1:2*PART_W];
 
       always_ff @(posedge i_clk) begin
-        prod_low_i_r  <= PROD_LOW_W'(diff_y_i * diff_low);
-        prod_low_q_r  <= PROD_LOW_W'(diff_y_q * diff_low);
+        prod_low_i_r  <= PROD_PART_W'(diff_y_i * diff_low);
+        prod_low_q_r  <= PROD_PART_W'(diff_y_q * diff_low);
+        prod_mid_i_r  <= PROD_PART_W'(diff_y_i * diff_mid);
+        prod_mid_q_r  <= PROD_PART_W'(diff_y_q * diff_mid);
         prod_high_i_r <= PROD_HIGH_W'(diff_y_i * diff_high);
         prod_high_q_r <= PROD_HIGH_W'(diff_y_q * diff_high);
       end
@@ -367,27 +404,52 @@ module nc_eq_err
       assign dd_lane_i = dd_i[lane];
       assign dd_lane_q = dd_q[lane];
 
+      // The error of the mode and its rounding constant are added in two
+      // cycles, the low half of every term first, because one carry chain over
+      // the whole width does not meet the clock at full size.
       always_comb begin
         dd_raw_i = (DD_RAW_W'(dd_y_i) <<< DD_FRAC) - DD_RAW_W'(dd_lane_i);
         dd_raw_q = (DD_RAW_W'(dd_y_q) <<< DD_FRAC) - DD_RAW_W'(dd_lane_q);
-        prod_i   = (RAW_W'(prod_high_i_r) <<< PART_LOW_W) + RAW_W'(prod_low_i_r);
-        prod_q   = (RAW_W'(prod_high_q_r) <<< PART_LOW_W) + RAW_W'(prod_low_q_r);
+        if (raw_mode_r == MODE_DD) begin
+          term_i = '{ROUND_W'(dd_raw_i), '0, '0};
+          term_q = '{ROUND_W'(dd_raw_q), '0, '0};
+        end else begin
+          term_i = '{
+              ROUND_W'(prod_high_i_r) <<< (2 * PART_W),
+              ROUND_W'(prod_mid_i_r) <<< PART_W,
+              ROUND_W'(prod_low_i_r)
+          };
+          term_q = '{
+              ROUND_W'(prod_high_q_r) <<< (2 * PART_W),
+              ROUND_W'(prod_mid_q_r) <<< PART_W,
+              ROUND_W'(prod_low_q_r)
+          };
+        end
+        low_i = (SPLIT_W + 2)'(term_i[0][SPLIT_W-1:0]) + (SPLIT_W + 2)'(term_i[1][SPLIT_W-1:0])
+            + (SPLIT_W + 2)'(term_i[2][SPLIT_W-1:0]) + (SPLIT_W + 2)'(half_low);
+        low_q = (SPLIT_W + 2)'(term_q[0][SPLIT_W-1:0]) + (SPLIT_W + 2)'(term_q[1][SPLIT_W-1:0])
+            + (SPLIT_W + 2)'(term_q[2][SPLIT_W-1:0]) + (SPLIT_W + 2)'(half_low);
       end
 
       always_ff @(posedge i_clk) begin
-        if (raw_mode == MODE_DD) begin
-          raw_i_r <= RAW_W'(dd_raw_i);
-          raw_q_r <= RAW_W'(dd_raw_q);
-        end else begin
-          raw_i_r <= prod_i;
-          raw_q_r <= prod_q;
+        low_i_r <= low_i;
+        low_q_r <= low_q;
+        for (int term = 0; term < 3; term++) begin
+          upper_i_r[term] <= term_i[term][ROUND_W-1:SPLIT_W];
+          upper_q_r[term] <= term_q[term][ROUND_W-1:SPLIT_W];
         end
       end
 
       // rounding by the error shift, then saturation
       always_ff @(posedge i_clk) begin
-        round_i_r <= ROUND_W'(raw_i_r) + round_half;
-        round_q_r <= ROUND_W'(raw_q_r) + round_half;
+        round_i_r <= {
+          upper_i_r[0] + upper_i_r[1] + upper_i_r[2] + half_high + UPPER_W'(low_i_r[SPLIT_W+:2]),
+          low_i_r[SPLIT_W-1:0]
+        };
+        round_q_r <= {
+          upper_q_r[0] + upper_q_r[1] + upper_q_r[2] + half_high + UPPER_W'(low_q_r[SPLIT_W+:2]),
+          low_q_r[SPLIT_W-1:0]
+        };
       end
 
       always_ff @(posedge i_clk) begin
@@ -433,16 +495,19 @@ module nc_eq_err
       else $error("ring selection not one-hot");
     end
 
-    // error power monitor
+    // error power monitor, the lane powers summed in two halves first
     always_comb begin
-      pow_sum = '0;
-      for (int lane = 0; lane < ADAPT_LANES; lane++) begin
-        pow_sum += POW_SUM_W'(lane_pow_r[lane]);
+      for (int half = 0; half < 2; half++) begin
+        pow_half[half] = '0;
+        for (int lane = 0; lane < HALF_LANES; lane++) begin
+          pow_half[half] += POW_HALF_W'(lane_pow_r[half*HALF_LANES+lane]);
+        end
       end
     end
 
     always_ff @(posedge i_clk) begin
-      epm_pow_r <= pow_sum >> ADAPT_SHIFT;
+      pow_half_r <= pow_half;
+      epm_pow_r  <= (POW_SUM_W'(pow_half_r[0]) + POW_SUM_W'(pow_half_r[1])) >> ADAPT_SHIFT;
     end
 
     always_comb begin

@@ -20,14 +20,18 @@ module nc_eq_freq
 
   localparam int SQ1_W = 2 * Z1_W + 1;
   localparam int SQ2_W = 2 * Z2_W + 1;
-  localparam int Z4_RAW_W = Z4_W + 1;
   localparam int LOOP_W = FACC_W + 1;
 
   localparam int CORDIC_W = FMEAN_W + 2;
-  localparam int FRONT_STAGES = 6;
+  localparam int LOW_W = CORDIC_W / 2;
+  localparam int HIGH_W = CORDIC_W - LOW_W;
+  localparam int SQ2_LOW_W = (Z2_W + 1) / 2;
+  localparam int SQ2_PART_W = SQ2_W - SQ2_LOW_W + 2;
+  localparam int FRONT_STAGES = 8;
   localparam int ACC_STAGE = FRONT_STAGES;
+  localparam int FOLD_STAGE = ACC_STAGE + 2;
   localparam int LAST_ITER = FCORDIC_ITER - 3;
-  localparam int LAST_STAGE = ACC_STAGE + 2 + LAST_ITER;
+  localparam int LAST_STAGE = FOLD_STAGE + 2 * LAST_ITER + 2;
   localparam logic [FREQ_W-1:0] HALF_TURN = FREQ_W'(1 << (FREQ_W - 1));
   localparam logic signed [Z1_W-1:0] Z1_MAX = {1'b0, {(Z1_W - 1) {1'b1}}};
   localparam logic signed [Z1_W-1:0] Z1_MIN = {1'b1, {(Z1_W - 1) {1'b0}}};
@@ -55,8 +59,17 @@ module nc_eq_freq
   typedef logic signed [CORDIC_W-1:0] coord_t;
   typedef logic signed [FACC_W-1:0] facc_t;
   typedef logic signed [FSUM_W-1:0] fsum_t;
+  typedef logic signed [SQ2_PART_W-1:0] sq2_part_t;
 
-  if (LAST_STAGE != EQ_FREQ_WRITE - EQ_FREQ_READ) begin : g_check_latency
+  // one half of a two-cycle add or subtract
+  typedef struct packed {
+    logic [LOW_W-1:0]  low;
+    logic              carry;
+    logic [HIGH_W-1:0] high_a;
+    logic [HIGH_W-1:0] high_b;
+  } split_t;
+
+  if (LAST_STAGE != EQ_FREQ_WRITE - EQ_LAT_FIR) begin : g_check_latency
     $error("nc_eq_freq: pipeline depth does not match EQ_FREQ_WRITE");
   end
 
@@ -64,38 +77,66 @@ module nc_eq_freq
     $error("nc_eq_freq: the last CORDIC iteration is dropped, so its atan must be zero");
   end
 
-  logic                        valid_r     [           1:ACC_STAGE];
-  logic                        bank_r      [           1:ACC_STAGE];
-  logic                        update_r    [ACC_STAGE+1:LAST_STAGE];
+  // low half of a + b or a - b, with the high operands kept for the next cycle
+  function automatic split_t split_low(coord_t a, coord_t b, logic subtract);
+    logic [CORDIC_W-1:0] b_in;
+    logic [LOW_W:0] low_sum;
+
+    b_in = subtract ? ~b : b;
+    low_sum = (LOW_W + 1)'(a[LOW_W-1:0]) + (LOW_W + 1)'(b_in[LOW_W-1:0]) + (LOW_W + 1)'(subtract);
+    split_low.low = low_sum[LOW_W-1:0];
+    split_low.carry = low_sum[LOW_W];
+    split_low.high_a = a[CORDIC_W-1:LOW_W];
+    split_low.high_b = b_in[CORDIC_W-1:LOW_W];
+  endfunction
+
+  function automatic coord_t split_high(split_t part);
+    logic [HIGH_W-1:0] high;
+
+    high = part.high_a + part.high_b + HIGH_W'(part.carry);
+    return {high, part.low};
+  endfunction
+
+  logic                        valid_r      [           1:ACC_STAGE];
+  logic                        bank_r       [           1:ACC_STAGE];
+  logic                        update_r     [ACC_STAGE+1:LAST_STAGE];
   logic        [   FAVG_W-1:0] mean_favg_r;
 
   // fourth power by lane
+  logic signed [    SYM_W-1:0] sym_i_r      [          SEARCH_LANES];
+  logic signed [    SYM_W-1:0] sym_q_r      [          SEARCH_LANES];
   logic        [    ZSH_W-1:0] zsh;
   logic signed [Z_ROUND_W-1:0] z_half;
-  logic signed [Z_ROUND_W-1:0] z_round_i_r [                 DIFFS];
-  logic signed [Z_ROUND_W-1:0] z_round_q_r [                 DIFFS];
-  logic        [    ZSH_W-1:0] zsh_r;
-  logic signed [     Z1_W-1:0] z1_i_r      [                 DIFFS];
-  logic signed [     Z1_W-1:0] z1_q_r      [                 DIFFS];
-  logic signed [       Z1_W:0] z1_sum_r    [                 DIFFS];
-  logic signed [       Z1_W:0] z1_diff_r   [                 DIFFS];
-  logic signed [     Z2_W-1:0] z2_i_r      [                 DIFFS];
-  logic signed [     Z2_W-1:0] z2_q_r      [                 DIFFS];
-  logic signed [       Z2_W:0] z2_sum_r    [                 DIFFS];
-  logic signed [       Z2_W:0] z2_diff_r   [                 DIFFS];
-  logic signed [ Z4_RAW_W-1:0] z4_raw_i_r  [                 DIFFS];
-  logic signed [ Z4_RAW_W-1:0] z4_raw_q_r  [                 DIFFS];
-  logic signed [     Z4_W-1:0] z4_i_r      [                 DIFFS];
-  logic signed [     Z4_W-1:0] z4_q_r      [                 DIFFS];
-  logic signed [    SQ2_W-1:0] z4_i_wide   [                 DIFFS];
-  logic signed [    SQ2_W-1:0] z4_q_wide   [                 DIFFS];
+  logic signed [Z_ROUND_W-1:0] z_half_r;
+  logic        [    ZSH_W-1:0] zsh_r        [                     2];
+  logic signed [Z_ROUND_W-1:0] z_round_i_r  [                 DIFFS];
+  logic signed [Z_ROUND_W-1:0] z_round_q_r  [                 DIFFS];
+  logic signed [     Z1_W-1:0] z1_i_r       [                 DIFFS];
+  logic signed [     Z1_W-1:0] z1_q_r       [                 DIFFS];
+  logic signed [       Z1_W:0] z1_sum_r     [                 DIFFS];
+  logic signed [       Z1_W:0] z1_diff_r    [                 DIFFS];
+  logic signed [    SQ1_W-1:0] sq1_re_r     [                 DIFFS];
+  logic signed [    SQ1_W-1:0] sq1_im_r     [                 DIFFS];
+  logic signed [     Z2_W-1:0] z2_i_r       [                 DIFFS];
+  logic signed [     Z2_W-1:0] z2_q_r       [                 DIFFS];
+  logic signed [       Z2_W:0] z2_sum_r     [                 DIFFS];
+  logic signed [       Z2_W:0] z2_diff_r    [                 DIFFS];
+  sq2_part_t                   sq2_re_high_r[                 DIFFS];
+  sq2_part_t                   sq2_re_low_r [                 DIFFS];
+  sq2_part_t                   sq2_im_high_r[                 DIFFS];
+  sq2_part_t                   sq2_im_low_r [                 DIFFS];
+  logic signed [     Z4_W-1:0] z4_i_r       [                 DIFFS];
+  logic signed [     Z4_W-1:0] z4_q_r       [                 DIFFS];
+  logic signed [    SQ2_W-1:0] z4_i_wide    [                 DIFFS];
+  logic signed [    SQ2_W-1:0] z4_q_wide    [                 DIFFS];
   fsum_t                       sum_i;
   fsum_t                       sum_q;
   fsum_t                       sum_i_r;
   fsum_t                       sum_q_r;
 
   // averaging register
-  logic        [   FAVG_W-1:0] acc_favg;
+  logic        [   FAVG_W-1:0] acc_favg_r;
+  logic                        acc_hold_r;
   logic                        acc_update;
   logic signed [   LOOP_W-1:0] acc_i_nxt;
   logic signed [   LOOP_W-1:0] acc_q_nxt;
@@ -105,21 +146,35 @@ module nc_eq_freq
   // cordic
   logic signed [  FMEAN_W-1:0] mean_i;
   logic signed [  FMEAN_W-1:0] mean_q;
-  coord_t                      x_r         [           0:LAST_ITER];
-  coord_t                      y_r         [           0:LAST_ITER];
-  logic        [   FREQ_W-1:0] z_r         [           0:LAST_ITER];
-  logic                        zero_r      [           0:LAST_ITER];
+  logic signed [  FMEAN_W-1:0] mean_i_r;
+  logic signed [  FMEAN_W-1:0] mean_q_r;
+  logic                        mean_zero_r;
+  coord_t                      x_r          [           0:LAST_ITER];
+  coord_t                      y_r          [           0:LAST_ITER];
+  logic        [   FREQ_W-1:0] z_r          [           0:LAST_ITER];
+  logic                        zero_r       [           0:LAST_ITER];
+  split_t                      x_part_r     [         0:LAST_ITER-1];
+  split_t                      y_part_r     [           0:LAST_ITER];
+  logic        [   FREQ_W-1:0] z_part_r     [         0:LAST_ITER-1];
+  logic                        zero_part_r  [           0:LAST_ITER];
+  logic        [   FREQ_W-1:0] freq_up_r;
+  logic        [   FREQ_W-1:0] freq_down_r;
   coord_t                      y_last;
-  logic        [   FREQ_W-1:0] z_last;
   logic        [   FREQ_W-1:0] freq_nxt;
   logic        [   FREQ_W-1:0] freq_r;
 
-  // input scaling of the beat, with its rounding constant
+  // input symbols, and the scaling of the beat with its rounding constant
   assign zsh    = i_banks[i_bank].zsh;
   assign z_half = (zsh == '0) ? '0 : Z_ROUND_W'(1) <<< (zsh - 1'b1);
 
   always_ff @(posedge i_clk) begin
-    zsh_r <= zsh;
+    for (int lane = 0; lane < SEARCH_LANES; lane++) begin
+      sym_i_r[lane] <= i_sym_i[lane];
+      sym_q_r[lane] <= i_sym_q[lane];
+    end
+    z_half_r <= z_half;
+    zsh_r[0] <= zsh;
+    zsh_r[1] <= zsh_r[0];
   end
 
   // differential fourth power per lane pair
@@ -132,28 +187,26 @@ module nc_eq_freq
     logic signed [Z_ROUND_W-1:0] z_q_scaled;
     logic signed [     Z1_W-1:0] z1_i;
     logic signed [     Z1_W-1:0] z1_q;
-    logic signed [    SQ1_W-1:0] sq1_re;
-    logic signed [    SQ1_W-1:0] sq1_im;
-    logic signed [    SQ2_W-1:0] sq2_re;
-    logic signed [    SQ2_W-1:0] sq2_im;
     logic signed [     Z2_W-1:0] z2_i;
     logic signed [     Z2_W-1:0] z2_q;
+    logic signed [    SQ2_W-1:0] sq2_re;
+    logic signed [    SQ2_W-1:0] sq2_im;
 
-    assign cur_i  = i_sym_i[lane+1];
-    assign cur_q  = i_sym_q[lane+1];
-    assign prev_i = i_sym_i[lane];
-    assign prev_q = i_sym_q[lane];
+    assign cur_i  = sym_i_r[lane+1];
+    assign cur_q  = sym_q_r[lane+1];
+    assign prev_i = sym_i_r[lane];
+    assign prev_q = sym_q_r[lane];
 
     // products and the rounding constant in one sum
     always_ff @(posedge i_clk) begin
-      z_round_i_r[lane] <= Z_ROUND_W'(cur_i * prev_i) + Z_ROUND_W'(cur_q * prev_q) + z_half;
-      z_round_q_r[lane] <= Z_ROUND_W'(cur_q * prev_i) - Z_ROUND_W'(cur_i * prev_q) + z_half;
+      z_round_i_r[lane] <= Z_ROUND_W'(cur_i * prev_i) + Z_ROUND_W'(cur_q * prev_q) + z_half_r;
+      z_round_q_r[lane] <= Z_ROUND_W'(cur_q * prev_i) - Z_ROUND_W'(cur_i * prev_q) + z_half_r;
     end
 
     // shift and saturation to z1
     always_comb begin
-      z_i_scaled = z_round_i_r[lane] >>> zsh_r;
-      z_q_scaled = z_round_q_r[lane] >>> zsh_r;
+      z_i_scaled = z_round_i_r[lane] >>> zsh_r[1];
+      z_q_scaled = z_round_q_r[lane] >>> zsh_r[1];
       if (z_i_scaled > Z_ROUND_W'(Z1_MAX)) begin
         z1_i = Z1_MAX;
       end else if (z_i_scaled < Z_ROUND_W'(Z1_MIN)) begin
@@ -170,38 +223,43 @@ module nc_eq_freq
       end
     end
 
-    // square to z2, then to z4, with the real part as (i + q) * (i - q)
+    // square to z2, with the real part as (i + q) * (i - q)
     always_comb begin
-      sq1_re = SQ1_W'(z1_sum_r[lane] * z1_diff_r[lane]);
-      sq1_im = SQ1_W'(z1_i_r[lane] * z1_q_r[lane]) <<< 1;
-      z2_i   = Z2_W'((sq1_re + SQ1_W'(1 << (Z2_SHIFT - 1))) >>> Z2_SHIFT);
-      z2_q   = Z2_W'((sq1_im + SQ1_W'(1 << (Z2_SHIFT - 1))) >>> Z2_SHIFT);
-      sq2_re = SQ2_W'(z2_sum_r[lane] * z2_diff_r[lane]);
-      sq2_im = SQ2_W'(z2_i_r[lane] * z2_q_r[lane]) <<< 1;
+      z2_i = Z2_W'((sq1_re_r[lane] + SQ1_W'(1 << (Z2_SHIFT - 1))) >>> Z2_SHIFT);
+      z2_q = Z2_W'((sq1_im_r[lane] + SQ1_W'(1 << (Z2_SHIFT - 1))) >>> Z2_SHIFT);
+    end
+
+    // The square of z2 is registered as two partial products, split on the
+    // second factor, and added with its rounding constant in the next stage.
+    always_comb begin
+      sq2_re = (SQ2_W'(sq2_re_high_r[lane]) <<< SQ2_LOW_W) + SQ2_W'(sq2_re_low_r[lane]);
+      sq2_im = ((SQ2_W'(sq2_im_high_r[lane]) <<< SQ2_LOW_W) + SQ2_W'(sq2_im_low_r[lane])) <<< 1;
     end
 
     assign z4_i_wide[lane] = (sq2_re + SQ2_W'(1 << (Z4_SHIFT - 1))) >>> Z4_SHIFT;
     assign z4_q_wide[lane] = (sq2_im + SQ2_W'(1 << (Z4_SHIFT - 1))) >>> Z4_SHIFT;
 
-    // The z4 products are registered one bit above the rounding position and
-    // rounded in the next stage, because the product and the rounding add do
-    // not fit one cycle. Rounding by one bit there equals rnd(z2^2, Z4_SHIFT).
     always_ff @(posedge i_clk) begin
-      z4_raw_i_r[lane] <= Z4_RAW_W'(sq2_re >>> (Z4_SHIFT - 1));
-      z4_raw_q_r[lane] <= Z4_RAW_W'(sq2_im >>> (Z4_SHIFT - 1));
-    end
-
-    always_ff @(posedge i_clk) begin
-      z1_i_r[lane]    <= z1_i;
-      z1_q_r[lane]    <= z1_q;
-      z1_sum_r[lane]  <= (Z1_W + 1)'(z1_i) + (Z1_W + 1)'(z1_q);
+      z1_i_r[lane] <= z1_i;
+      z1_q_r[lane] <= z1_q;
+      z1_sum_r[lane] <= (Z1_W + 1)'(z1_i) + (Z1_W + 1)'(z1_q);
       z1_diff_r[lane] <= (Z1_W + 1)'(z1_i) - (Z1_W + 1)'(z1_q);
-      z2_i_r[lane]    <= z2_i;
-      z2_q_r[lane]    <= z2_q;
-      z2_sum_r[lane]  <= (Z2_W + 1)'(z2_i) + (Z2_W + 1)'(z2_q);
+      sq1_re_r[lane] <= SQ1_W'(z1_sum_r[lane] * z1_diff_r[lane]);
+      sq1_im_r[lane] <= SQ1_W'(z1_i_r[lane] * z1_q_r[lane]) <<< 1;
+      z2_i_r[lane] <= z2_i;
+      z2_q_r[lane] <= z2_q;
+      z2_sum_r[lane] <= (Z2_W + 1)'(z2_i) + (Z2_W + 1)'(z2_q);
       z2_diff_r[lane] <= (Z2_W + 1)'(z2_i) - (Z2_W + 1)'(z2_q);
-      z4_i_r[lane]    <= Z4_W'((z4_raw_i_r[lane] + Z4_RAW_W'(1)) >>> 1);
-      z4_q_r[lane]    <= Z4_W'((z4_raw_q_r[lane] + Z4_RAW_W'(1)) >>> 1);
+      sq2_re_high_r[lane] <= SQ2_PART_W'(z2_sum_r[lane] * $signed(z2_diff_r[lane][Z2_W:SQ2_LOW_W]));
+      sq2_re_low_r[lane] <= SQ2_PART_W'(z2_sum_r[lane] * $signed(
+          {1'b0, z2_diff_r[lane][SQ2_LOW_W-1:0]}
+      ));
+      sq2_im_high_r[lane] <= SQ2_PART_W'(z2_i_r[lane] * $signed(z2_q_r[lane][Z2_W-1:SQ2_LOW_W]));
+      sq2_im_low_r[lane] <= SQ2_PART_W'(z2_i_r[lane] * $signed(
+          {1'b0, z2_q_r[lane][SQ2_LOW_W-1:0]}
+      ));
+      z4_i_r[lane] <= Z4_W'(z4_i_wide[lane]);
+      z4_q_r[lane] <= Z4_W'(z4_q_wide[lane]);
     end
   end
 
@@ -220,13 +278,18 @@ module nc_eq_freq
     sum_q_r <= sum_q;
   end
 
-  // averaging register, holding 2^FAVG times the mean
-  assign acc_favg   = i_banks[bank_r[ACC_STAGE]].favg;
-  assign acc_update = valid_r[ACC_STAGE] && !i_banks[bank_r[ACC_STAGE]].fhold;
+  // averaging register, holding 2^FAVG times the mean, with the settings of
+  // the beat registered one cycle ahead
+  always_ff @(posedge i_clk) begin
+    acc_favg_r <= i_banks[bank_r[ACC_STAGE-1]].favg;
+    acc_hold_r <= i_banks[bank_r[ACC_STAGE-1]].fhold;
+  end
+
+  assign acc_update = valid_r[ACC_STAGE] && !acc_hold_r;
 
   always_comb begin
-    acc_i_nxt = LOOP_W'(acc_i_r) - LOOP_W'(acc_i_r >>> acc_favg) + LOOP_W'(sum_i_r);
-    acc_q_nxt = LOOP_W'(acc_q_r) - LOOP_W'(acc_q_r >>> acc_favg) + LOOP_W'(sum_q_r);
+    acc_i_nxt = LOOP_W'(acc_i_r) - LOOP_W'(acc_i_r >>> acc_favg_r) + LOOP_W'(sum_i_r);
+    acc_q_nxt = LOOP_W'(acc_q_r) - LOOP_W'(acc_q_r >>> acc_favg_r) + LOOP_W'(sum_q_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -240,59 +303,81 @@ module nc_eq_freq
   end
 
   always_ff @(posedge i_clk) begin
-    mean_favg_r <= acc_favg;
+    mean_favg_r <= acc_favg_r;
   end
 
-  // cordic fold to the right half-plane
+  // mean, then the cordic fold to the right half-plane
   assign mean_i = FMEAN_W'(acc_i_r >>> mean_favg_r);
   assign mean_q = FMEAN_W'(acc_q_r >>> mean_favg_r);
 
   always_ff @(posedge i_clk) begin
-    if (mean_i < 0) begin
-      x_r[0] <= -CORDIC_W'(mean_i);
-      y_r[0] <= -CORDIC_W'(mean_q);
+    mean_i_r <= mean_i;
+    mean_q_r <= mean_q;
+    mean_zero_r <= (mean_i == '0) && (mean_q == '0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mean_i_r < 0) begin
+      x_r[0] <= -CORDIC_W'(mean_i_r);
+      y_r[0] <= -CORDIC_W'(mean_q_r);
       z_r[0] <= HALF_TURN;
     end else begin
-      x_r[0] <= CORDIC_W'(mean_i);
-      y_r[0] <= CORDIC_W'(mean_q);
+      x_r[0] <= CORDIC_W'(mean_i_r);
+      y_r[0] <= CORDIC_W'(mean_q_r);
       z_r[0] <= '0;
     end
-    zero_r[0] <= (mean_i == '0) && (mean_q == '0);
+    zero_r[0] <= mean_zero_r;
   end
 
-  // cordic iterations, one per stage
+  // cordic iterations, each over two stages, the low halves first
   for (genvar iter = 0; iter < LAST_ITER; iter++) begin : g_cordic
+    logic turn_down;
+
+    assign turn_down = y_r[iter] < 0;
+
     always_ff @(posedge i_clk) begin
-      if (y_r[iter] >= 0) begin
-        x_r[iter+1] <= x_r[iter] + (y_r[iter] >>> iter);
-        y_r[iter+1] <= y_r[iter] - (x_r[iter] >>> iter);
-        z_r[iter+1] <= z_r[iter] + FREQ_W'(ATAN[iter]);
+      x_part_r[iter] <= split_low(x_r[iter], y_r[iter] >>> iter, turn_down);
+      y_part_r[iter] <= split_low(y_r[iter], x_r[iter] >>> iter, !turn_down);
+      if (turn_down) begin
+        z_part_r[iter] <= z_r[iter] - FREQ_W'(ATAN[iter]);
       end else begin
-        x_r[iter+1] <= x_r[iter] - (y_r[iter] >>> iter);
-        y_r[iter+1] <= y_r[iter] + (x_r[iter] >>> iter);
-        z_r[iter+1] <= z_r[iter] - FREQ_W'(ATAN[iter]);
+        z_part_r[iter] <= z_r[iter] + FREQ_W'(ATAN[iter]);
       end
-      zero_r[iter+1] <= zero_r[iter];
+      zero_part_r[iter] <= zero_r[iter];
+    end
+
+    always_ff @(posedge i_clk) begin
+      x_r[iter+1] <= split_high(x_part_r[iter]);
+      y_r[iter+1] <= split_high(y_part_r[iter]);
+      z_r[iter+1] <= z_part_r[iter];
+      zero_r[iter+1] <= zero_part_r[iter];
     end
   end
 
-  // The last stage takes y and z of iteration 13 and z alone of iteration 14.
-  // Iteration 15 is left out because its atan rounds to zero.
-  always_comb begin
+  // The last two stages take y and z of iteration 13 and z alone of
+  // iteration 14. Iteration 15 is left out because its atan rounds to zero.
+  always_ff @(posedge i_clk) begin
+    y_part_r[LAST_ITER] <= split_low(
+        y_r[LAST_ITER], x_r[LAST_ITER] >>> LAST_ITER, y_r[LAST_ITER] >= 0
+    );
+    zero_part_r[LAST_ITER] <= zero_r[LAST_ITER];
     if (y_r[LAST_ITER] >= 0) begin
-      y_last = y_r[LAST_ITER] - (x_r[LAST_ITER] >>> LAST_ITER);
-      z_last = z_r[LAST_ITER] + FREQ_W'(ATAN[LAST_ITER]);
+      freq_up_r   <= z_r[LAST_ITER] + FREQ_W'(ATAN[LAST_ITER]) + FREQ_W'(ATAN[LAST_ITER+1]);
+      freq_down_r <= z_r[LAST_ITER] + FREQ_W'(ATAN[LAST_ITER]) - FREQ_W'(ATAN[LAST_ITER+1]);
     end else begin
-      y_last = y_r[LAST_ITER] + (x_r[LAST_ITER] >>> LAST_ITER);
-      z_last = z_r[LAST_ITER] - FREQ_W'(ATAN[LAST_ITER]);
+      freq_up_r   <= z_r[LAST_ITER] - FREQ_W'(ATAN[LAST_ITER]) + FREQ_W'(ATAN[LAST_ITER+1]);
+      freq_down_r <= z_r[LAST_ITER] - FREQ_W'(ATAN[LAST_ITER]) - FREQ_W'(ATAN[LAST_ITER+1]);
     end
+  end
 
-    if (zero_r[LAST_ITER]) begin
+  always_comb begin
+    y_last = split_high(y_part_r[LAST_ITER]);
+    if (zero_part_r[LAST_ITER]) begin
       freq_nxt = '0;
     end else if (y_last >= 0) begin
-      freq_nxt = z_last + FREQ_W'(ATAN[LAST_ITER+1]);
+      freq_nxt = freq_up_r;
     end else begin
-      freq_nxt = z_last - FREQ_W'(ATAN[LAST_ITER+1]);
+      freq_nxt = freq_down_r;
     end
   end
 
@@ -341,7 +426,7 @@ module nc_eq_freq
   for (genvar lane = 0; lane < DIFFS; lane++) begin : g_range
     a_z4_fits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        valid_r[3] |-> z4_i_wide[lane] == SQ2_W'(Z4_W'(z4_i_wide[lane]))
+        valid_r[6] |-> z4_i_wide[lane] == SQ2_W'(Z4_W'(z4_i_wide[lane]))
         && z4_q_wide[lane] == SQ2_W'(Z4_W'(z4_q_wide[lane])))
     else $error("z4 outside Z4_W");
   end
@@ -359,7 +444,7 @@ module nc_eq_freq
   else $error("mean outside FMEAN_W");
 
   a_cordic_x_positive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) update_r[ACC_STAGE+2] |-> x_r[0] >= 0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) update_r[FOLD_STAGE+1] |-> x_r[0] >= 0)
   else $error("cordic x not positive after the fold");
 
   a_write_wins :

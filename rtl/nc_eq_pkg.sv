@@ -87,8 +87,8 @@ package nc_eq_pkg;
   // pipeline, in cycles after the cycle in which a beat enters
   localparam int EQ_LAT_FIR = 8;
   localparam int EQ_LATENCY = EQ_LAT_FIR;
-  localparam int EQ_LAT_ERR = 24;
-  localparam int EQ_LAT_SEARCH = 20;
+  localparam int EQ_LAT_ERR = 27;
+  localparam int EQ_LAT_SEARCH = 23;
   localparam int EQ_LAT_GRAD = 4;
   localparam int EQ_LAT_STEP = 1;
   localparam int EQ_COPY_DEPTH = 2;
@@ -96,10 +96,10 @@ package nc_eq_pkg;
   localparam int EQ_TAP_WRITE = EQ_LAT_FIR + EQ_LAT_ERR + EQ_LAT_GRAD + EQ_LAT_STEP;
   localparam int EQ_D_ADAPT = EQ_TAP_WRITE - EQ_TAP_READ + 1;
   localparam int EQ_FREQ_READ = EQ_LAT_FIR;
-  localparam int EQ_FREQ_WRITE = EQ_LAT_FIR + 21;
+  localparam int EQ_FREQ_WRITE = EQ_LAT_FIR + 38;
   localparam int EQ_CMD_DELAY = 1;
-  localparam int EQ_COMMIT_HOLD = EQ_TAP_WRITE;
-  localparam int EQ_DELAY_DEPTH = 32;
+  localparam int EQ_COMMIT_HOLD = (EQ_FREQ_WRITE > EQ_TAP_WRITE) ? EQ_FREQ_WRITE : EQ_TAP_WRITE;
+  localparam int EQ_DELAY_DEPTH = 64;
 
   typedef enum logic [1:0] {
     MODE_CMA = 2'd0,

@@ -27,15 +27,16 @@ module nc_eq_search
   localparam int LEVELS = 8;
   localparam int ADAPT_OFFSET = ADAPT_FIRST - SEARCH_FIRST;
   localparam int POINT_MAX = 4 * (2 * LEVELS - 1) * ((1 << GRID_W) - 1);
+  localparam int ROT_COPIES = 4;
 
   // stage of each step, counted from the input cycle
-  localparam int STAGE_ROT = 4;
-  localparam int STAGE_SLICE = 6;
-  localparam int STAGE_DISTANCE = 7;
-  localparam int STAGE_WINDOW = 9;
-  localparam int STAGE_SUM = 11;
-  localparam int STAGE_INDEX = 14;
-  localparam int STAGE_DECIDE_SLICE = 17;
+  localparam int STAGE_ROT = 6;
+  localparam int STAGE_SLICE = 8;
+  localparam int STAGE_DISTANCE = 9;
+  localparam int STAGE_WINDOW = 11;
+  localparam int STAGE_SUM = 13;
+  localparam int STAGE_INDEX = 17;
+  localparam int STAGE_DECIDE_SLICE = 20;
 
   typedef logic [LEVELS-1:1][THR_W-1:0] thr_t;
   typedef logic [LEVELS-1:0][THR_W-1:0] point_t;
@@ -44,11 +45,11 @@ module nc_eq_search
   logic   [        STAGES:1]                                valid_r;
   logic   [        STAGES:1]                                bank_r;
 
-  rot_t   [SEARCH_LANES-1:0]                                rot_i;
-  rot_t   [SEARCH_LANES-1:0]                                rot_q;
+  rot_t   [SEARCH_LANES-1:0][ROT_COPIES-1:0]                rot_i;
+  rot_t   [SEARCH_LANES-1:0][ROT_COPIES-1:0]                rot_q;
   rot_t   [ ADAPT_LANES-1:0]                                rot_i_r      [STAGE_ROT+1:STAGE_INDEX];
   rot_t   [ ADAPT_LANES-1:0]                                rot_q_r      [STAGE_ROT+1:STAGE_INDEX];
-  logic   [      FREQ_W-1:0]                                freq_r       [          1:STAGE_INDEX];
+  logic   [      FREQ_W-1:0]                                freq_r       [        1:STAGE_INDEX-1];
 
   thr_t                                                     thr_r;
   logic   [      LEVELS-1:1]                                thr_en_r;
@@ -91,23 +92,26 @@ module nc_eq_search
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The edges, points and grid step are registered two cycles ahead of their
+  // use, because the lanes take a copy of their own in between.
   always_ff @(posedge i_clk) begin
-    thr_r <= edges(i_banks[bank_r[STAGE_SLICE-1]]);
-    thr_en_r <= edges_used(i_banks[bank_r[STAGE_SLICE-1]]);
+    thr_r <= edges(i_banks[bank_r[STAGE_SLICE-2]]);
+    thr_en_r <= edges_used(i_banks[bank_r[STAGE_SLICE-2]]);
     for (int m = 0; m < LEVELS; m++) begin
-      point_r[m] <= THR_W'(4 * (2 * m + 1)) * THR_W'(i_banks[bank_r[STAGE_DISTANCE-1]].grid);
+      point_r[m] <= THR_W'(4 * (2 * m + 1)) * THR_W'(i_banks[bank_r[STAGE_DISTANCE-2]].grid);
     end
     car_n_r <= i_banks[bank_r[STAGE_WINDOW-1]].car_n;
-    dec_thr_r <= edges(i_banks[bank_r[STAGE_DECIDE_SLICE-1]]);
-    dec_thr_en_r <= edges_used(i_banks[bank_r[STAGE_DECIDE_SLICE-1]]);
-    dec_grid_r <= i_banks[bank_r[STAGE_DECIDE_SLICE-1]].grid;
+    dec_thr_r <= edges(i_banks[bank_r[STAGE_DECIDE_SLICE-2]]);
+    dec_thr_en_r <= edges_used(i_banks[bank_r[STAGE_DECIDE_SLICE-2]]);
+    dec_grid_r <= i_banks[bank_r[STAGE_DECIDE_SLICE-2]].grid;
   end
 
   // derotation by the lane's distance from the centre lane
   for (genvar lane = 0; lane < SEARCH_LANES; lane++) begin : g_derotate
     nc_eq_search_derotate #(
         .LANE_OFFSET(SEARCH_FIRST + lane - SEARCH_CENTRE),
-        .ROT_W      (ROT_W)
+        .ROT_W      (ROT_W),
+        .COPIES     (ROT_COPIES)
     ) u_derotate (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -125,7 +129,8 @@ module nc_eq_search
     nc_eq_search_metric #(
         .ROT_W (ROT_W),
         .THR_W (THR_W),
-        .LEVELS(LEVELS)
+        .LEVELS(LEVELS),
+        .COPIES(ROT_COPIES)
     ) u_metric (
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),
@@ -158,16 +163,18 @@ module nc_eq_search
     );
   end
 
-  // symbols and F held for the decision
+  // symbols and F held for the decision, F one cycle short of the lanes' own copies
   always_ff @(posedge i_clk) begin
-    rot_i_r[STAGE_ROT+1] <= rot_i[ADAPT_OFFSET+:ADAPT_LANES];
-    rot_q_r[STAGE_ROT+1] <= rot_q[ADAPT_OFFSET+:ADAPT_LANES];
+    for (int lane = 0; lane < ADAPT_LANES; lane++) begin
+      rot_i_r[STAGE_ROT+1][lane] <= rot_i[ADAPT_OFFSET+lane][0];
+      rot_q_r[STAGE_ROT+1][lane] <= rot_q[ADAPT_OFFSET+lane][0];
+    end
     for (int stage = STAGE_ROT + 2; stage <= STAGE_INDEX; stage++) begin
       rot_i_r[stage] <= rot_i_r[stage-1];
       rot_q_r[stage] <= rot_q_r[stage-1];
     end
     freq_r[1] <= i_freq;
-    for (int stage = 2; stage <= STAGE_INDEX; stage++) begin
+    for (int stage = 2; stage < STAGE_INDEX; stage++) begin
       freq_r[stage] <= freq_r[stage-1];
     end
   end
@@ -183,7 +190,7 @@ module nc_eq_search
         .i_rst_n (i_rst_n),
         .i_valid (valid_r[STAGE_INDEX]),
         .i_index (index[lane]),
-        .i_freq  (freq_r[STAGE_INDEX]),
+        .i_freq  (freq_r[STAGE_INDEX-1]),
         .i_rot_i (rot_i_r[STAGE_INDEX][lane]),
         .i_rot_q (rot_q_r[STAGE_INDEX][lane]),
         .i_thr   (dec_thr_r),
@@ -194,8 +201,8 @@ module nc_eq_search
     );
   end
 
-  if (STAGES != 20 || STAGE_DECIDE_SLICE + 3 != STAGES) begin : g_check_stages
-    $error("nc_eq_search: the stage plan assumes a search latency of 20 cycles");
+  if (STAGES != 23 || STAGE_DECIDE_SLICE + 3 != STAGES) begin : g_check_stages
+    $error("nc_eq_search: the stage plan assumes a search latency of 23 cycles");
   end
 
   if (POINT_MAX >= 1 << THR_W || half_levels(FMT_QAM256) != LEVELS) begin : g_check_levels

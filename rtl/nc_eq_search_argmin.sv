@@ -9,19 +9,22 @@ module nc_eq_search_argmin
     output logic [    PIDX_W-1:0]                o_index
 );
 
-  localparam int STAGES = 3;
-  localparam int STAGE1_NODES = CAR_PHASES / 4;
-  localparam int STAGE2_NODES = CAR_PHASES / 16;
+  localparam int STAGES = 4;
+  localparam int LEVEL1_NODES = CAR_PHASES / 2;
+  localparam int LEVEL2_NODES = CAR_PHASES / 4;
+  localparam int LEVEL3_NODES = CAR_PHASES / 8;
 
   typedef struct packed {
     logic [CAR_SUM_W-1:0] sum;
     logic [PIDX_W-1:0]    index;
   } node_t;
 
-  node_t [  CAR_PHASES-1:0] level12;
-  node_t [STAGE1_NODES-1:0] level34;
-  node_t [STAGE1_NODES-1:0] stage1_r;
-  node_t [STAGE2_NODES-1:0] stage2_r;
+  node_t [  CAR_PHASES-1:0] leaf;
+  node_t [LEVEL1_NODES-1:0] level1_r;
+  node_t [LEVEL2_NODES-1:0] level2_r;
+  node_t [LEVEL3_NODES-1:0] level3_r;
+  logic  [LEVEL3_NODES-1:0] last_wins;
+  logic  [      PIDX_W-1:0] index_nxt;
   logic  [      STAGES-1:0] valid_r;
 
   // the right node wins only when strictly smaller, so ties keep the lower index
@@ -29,39 +32,54 @@ module nc_eq_search_argmin
     return (right.sum < left.sum) ? right : left;
   endfunction
 
-  // levels 1 and 2
+  // levels 1, 2 and 3, one in each stage
   always_comb begin
     for (int phase = 0; phase < CAR_PHASES; phase++) begin
-      level12[phase] = '{sum: i_sum[phase], index: PIDX_W'(phase)};
-    end
-    for (int width = CAR_PHASES / 2; width >= STAGE1_NODES; width /= 2) begin
-      for (int pos = 0; pos < width; pos++) begin
-        level12[pos] = pick(level12[2*pos], level12[2*pos+1]);
-      end
+      leaf[phase].sum   = i_sum[phase];
+      leaf[phase].index = PIDX_W'(phase);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    stage1_r <= level12[STAGE1_NODES-1:0];
+    for (int pos = 0; pos < LEVEL1_NODES; pos++) begin
+      level1_r[pos] <= pick(leaf[2*pos], leaf[2*pos+1]);
+    end
   end
 
-  // levels 3 and 4
+  always_ff @(posedge i_clk) begin
+    for (int pos = 0; pos < LEVEL2_NODES; pos++) begin
+      level2_r[pos] <= pick(level1_r[2*pos], level1_r[2*pos+1]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int pos = 0; pos < LEVEL3_NODES; pos++) begin
+      level3_r[pos] <= pick(level2_r[2*pos], level2_r[2*pos+1]);
+    end
+  end
+
+  // Levels 4 and 5 compare the last four nodes in all six pairs at once. A
+  // node wins when it is below every lower node and no larger than every
+  // higher one, which is the tree's choice.
   always_comb begin
-    level34 = stage1_r;
-    for (int width = STAGE1_NODES / 2; width >= STAGE2_NODES; width /= 2) begin
-      for (int pos = 0; pos < width; pos++) begin
-        level34[pos] = pick(level34[2*pos], level34[2*pos+1]);
+    for (int pos = 0; pos < LEVEL3_NODES; pos++) begin
+      last_wins[pos] = 1'b1;
+      for (int other = 0; other < LEVEL3_NODES; other++) begin
+        if (other < pos) begin
+          last_wins[pos] &= level3_r[pos].sum < level3_r[other].sum;
+        end else if (other > pos) begin
+          last_wins[pos] &= level3_r[pos].sum <= level3_r[other].sum;
+        end
       end
+    end
+    index_nxt = '0;
+    for (int pos = 0; pos < LEVEL3_NODES; pos++) begin
+      index_nxt |= last_wins[pos] ? level3_r[pos].index : '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    stage2_r <= level34[STAGE2_NODES-1:0];
-  end
-
-  // level 5
-  always_ff @(posedge i_clk) begin
-    o_index <= (stage2_r[1].sum < stage2_r[0].sum) ? stage2_r[1].index : stage2_r[0].index;
+    o_index <= index_nxt;
   end
 
   // lane valid, read by the assertions alone
@@ -73,7 +91,7 @@ module nc_eq_search_argmin
     end
   end
 
-  if (CAR_PHASES != 32) begin : g_phase_check
+  if (CAR_PHASES != 32 || LEVEL3_NODES != 4) begin : g_phase_check
     $error("nc_eq_search_argmin: the stage split assumes 32 test phases");
   end
 

@@ -4,14 +4,15 @@ module nc_eq_search_metric
 #(
     parameter int ROT_W  = SYM_W + ROT_FRAC + 1,
     parameter int THR_W  = GRID_W + 6,
-    parameter int LEVELS = 8
+    parameter int LEVELS = 8,
+    parameter int COPIES = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_valid,
 
-    input logic signed [ROT_W-1:0] i_rot_i,
-    input logic signed [ROT_W-1:0] i_rot_q,
+    input logic signed [COPIES-1:0][ROT_W-1:0] i_rot_i,
+    input logic signed [COPIES-1:0][ROT_W-1:0] i_rot_q,
 
     input logic [LEVELS-1:1][THR_W-1:0] i_thr,
     input logic [LEVELS-1:1]            i_thr_en,
@@ -22,6 +23,7 @@ module nc_eq_search_metric
 
   localparam int STAGES = 3;
   localparam int HALF_PHASES = CAR_PHASES / 2;
+  localparam int COPY_PHASES = HALF_PHASES / COPIES;
   localparam int LEVEL_W = $clog2(LEVELS);
   localparam int PRODUCT_W = ROT_W + TRIG_W;
   localparam int SUM_W = PRODUCT_W + 1;
@@ -43,8 +45,14 @@ module nc_eq_search_metric
   product_t [HALF_PHASES:1] product_qc_r;
   product_t [HALF_PHASES:1] product_is_r;
   product_t [HALF_PHASES:1] product_qs_r;
+  rot_t [HALF_PHASES:1] group_i;
+  rot_t [HALF_PHASES:1] group_q;
   rot_t rot_i_r;
   rot_t rot_q_r;
+
+  logic [LEVELS-1:1][THR_W-1:0] thr_r;
+  logic [LEVELS-1:1] thr_en_r;
+  logic [LEVELS-1:0][THR_W-1:0] point_r;
 
   logic [CAR_PHASES-1:0] test_overflow;
   rot_t [CAR_PHASES-1:0] test_i;
@@ -67,17 +75,33 @@ module nc_eq_search_metric
   logic [CAR_PHASES-1:0][METRIC_W-1:0] metric;
   logic [STAGES-1:0] valid_r;
 
+  // slicer edges and points of the beat, one copy per lane
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    thr_r <= i_thr;
+    thr_en_r <= i_thr_en;
+    point_r <= i_point;
+  end
+
   // Test phase b turns by 32*b, inside the first quadrant. Phase 32-b has
   // cos and sin swapped, so both take the products of b in the first stage.
+  // Each copy of the symbol feeds the products of its own group of phases.
+  always_comb begin
+    for (int phase = 1; phase <= HALF_PHASES; phase++) begin
+      group_i[phase] = i_rot_i[(phase-1)/COPY_PHASES];
+      group_q[phase] = i_rot_q[(phase-1)/COPY_PHASES];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int phase = 1; phase <= HALF_PHASES; phase++) begin
-      product_ic_r[phase] <= i_rot_i * $signed(COS_QUARTER[PHASE_STEP*phase]);
-      product_qc_r[phase] <= i_rot_q * $signed(COS_QUARTER[PHASE_STEP*phase]);
-      product_is_r[phase] <= i_rot_i * $signed(SIN_QUARTER[PHASE_STEP*phase]);
-      product_qs_r[phase] <= i_rot_q * $signed(SIN_QUARTER[PHASE_STEP*phase]);
+      product_ic_r[phase] <= group_i[phase] * $signed(COS_QUARTER[PHASE_STEP*phase]);
+      product_qc_r[phase] <= group_q[phase] * $signed(COS_QUARTER[PHASE_STEP*phase]);
+      product_is_r[phase] <= group_i[phase] * $signed(SIN_QUARTER[PHASE_STEP*phase]);
+      product_qs_r[phase] <= group_q[phase] * $signed(SIN_QUARTER[PHASE_STEP*phase]);
     end
-    rot_i_r <= i_rot_i;
-    rot_q_r <= i_rot_q;
+    rot_i_r <= i_rot_i[0];
+    rot_q_r <= i_rot_q[0];
   end
 
   always_comb begin
@@ -121,8 +145,8 @@ module nc_eq_search_metric
         .i_valid  (valid_r[1]),
         .i_sym_i  (test_i_r[phase]),
         .i_sym_q  (test_q_r[phase]),
-        .i_thr    (i_thr),
-        .i_thr_en (i_thr_en),
+        .i_thr    (thr_r),
+        .i_thr_en (thr_en_r),
         .o_level_i(level_i_r[phase]),
         .o_level_q(level_q_r[phase]),
         .o_neg_i  (neg_i_r[phase]),
@@ -151,8 +175,8 @@ module nc_eq_search_metric
 
   always_comb begin
     for (int phase = 0; phase < CAR_PHASES; phase++) begin
-      delta_i[phase] = distance(held_i_r[phase], neg_i_r[phase], i_point[level_i_r[phase]]);
-      delta_q[phase] = distance(held_q_r[phase], neg_q_r[phase], i_point[level_q_r[phase]]);
+      delta_i[phase] = distance(held_i_r[phase], neg_i_r[phase], point_r[level_i_r[phase]]);
+      delta_q[phase] = distance(held_q_r[phase], neg_q_r[phase], point_r[level_q_r[phase]]);
     end
   end
 
@@ -202,6 +226,10 @@ module nc_eq_search_metric
   if (COS_QUARTER[0] != 1 << TRIG_FRAC || SIN_QUARTER[0] != 0 || COS_QUARTER[PHASE_STEP*HALF_PHASES]
       != SIN_QUARTER[PHASE_STEP*HALF_PHASES]) begin : g_check_axes
     $error("nc_eq_search_metric: test phases 0 and 16 need cos = 1 and cos = sin");
+  end
+
+  if (COPY_PHASES * COPIES != HALF_PHASES) begin : g_check_copies
+    $error("nc_eq_search_metric: the copies of the symbol must split the phases evenly");
   end
 
   if (SQUARE_SUM_W - 2 != METRIC_W + METRIC_SHIFT) begin : g_check_widths

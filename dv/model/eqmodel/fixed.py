@@ -64,14 +64,14 @@ class EqConfig:
 
     latency: int = 8
     tap_read: int = -1
-    tap_write: int = 37
+    tap_write: int = 40
     freq_read: int = 8
-    freq_write: int = 29
-    commit_hold: int = 37
-    epm_write: int = 34
+    freq_write: int = 46
+    commit_hold: int = 46
+    epm_write: int = 38
     beat_count_delay: int = 1
     out_sat_delay: int = 9
-    acc_sat_delay: int = 39
+    acc_sat_delay: int = 42
 
     @property
     def acc_shift(self):

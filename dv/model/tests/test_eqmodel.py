@@ -5,11 +5,12 @@ from pathlib import Path
 import numpy as np
 import pytest
 
-from eqmodel import fixed, regs
+from eqmodel import fixed, formats, regs, sweep
 from eqmodel.fixed import Apb, EqConfig, EqTwin, Geometry
 from eqmodel.regs import Bank
 
 RTL = Path(__file__).resolve().parents[3] / "rtl"
+SPEC = Path(__file__).resolve().parents[3] / "doc" / "equalizer_specification.rst"
 
 
 def random_samples(rng, beats, lanes, level=120):
@@ -64,7 +65,7 @@ def test_package_constants(lanes):
     assert pkg["EQ_LATENCY"] == cfg.latency
     assert pkg["EQ_TAP_READ"] == cfg.tap_read
     assert pkg["EQ_TAP_WRITE"] == cfg.tap_write
-    assert pkg["EQ_D_ADAPT"] == cfg.d_adapt == 39
+    assert pkg["EQ_D_ADAPT"] == cfg.d_adapt
     assert pkg["EQ_FREQ_READ"] == cfg.freq_read
     assert pkg["EQ_FREQ_WRITE"] == cfg.freq_write
     assert pkg["EQ_COMMIT_HOLD"] == cfg.commit_hold
@@ -75,6 +76,27 @@ def test_package_constants(lanes):
     assert pkg["Z4_SHIFT"] == cfg.z4_shift and pkg["FCORDIC_ITER"] == cfg.cordic_iter
     assert pkg["FREQ_ANGLE_SHIFT"] == cfg.freq_angle_shift
     assert pkg["R2_DEFAULT"] == Bank().r2 and pkg["GRID_DEFAULT"] == Bank().grid
+
+
+def test_cycle_offsets_match_specification():
+    text = " ".join(SPEC.read_text().split())
+    cfg = EqConfig()
+
+    def number(pattern):
+        found = re.findall(pattern, text)
+        assert len(set(found)) == 1, pattern
+        return int(found[0])
+
+    assert number(r"``TAP_READ = (-?\d+)``") == cfg.tap_read
+    assert number(r"``TAP_WRITE = (\d+)``") == cfg.tap_write
+    assert number(r"``D_ADAPT = (\d+)``") == cfg.d_adapt
+    assert number(r"``LATENCY = (\d+)``") == cfg.latency
+    assert number(r"``e \+ FREQ_READ`` \((\d+)\)") == cfg.freq_read
+    assert number(r"``e \+ FREQ_WRITE`` \((\d+)\)") == cfg.freq_write
+    assert number(r"``COMMIT_HOLD`` cycles \((\d+)\)") == cfg.commit_hold
+    assert number(r"update of the beat of cycle ``e`` is made at the end of cycle ``e \+ (\d+)``") \
+        == cfg.epm_write
+    assert number(r"sees an update two cycles after it lands \(``e \+ (\d+)``\)") == cfg.acc_sat_delay
 
 
 def test_trig_table_matches_package():
@@ -282,7 +304,7 @@ def test_outputs_by_cycle_and_latency():
         twin.cycle(flag, *smp)
         if flag:
             entries.append(cycle)
-    assert [o[0] for o in twin.outputs] == [e + 8 for e in entries]
+    assert [o[0] for o in twin.outputs] == [e + EqConfig().latency for e in entries]
     assert twin.cycle_count == len(pattern)
     assert twin.counters["beat"] == len(entries)
 
@@ -305,8 +327,10 @@ def test_gap_patterns_give_same_outputs_when_frozen():
 
 
 def test_first_update_seen_after_d_adapt():
-    """one beat at cycle 0 moves the taps, and beat 39 is the first to see it"""
+    """one beat at cycle 0 moves the taps, and the beat of cycle D_ADAPT is the first to see it"""
     lanes = 8
+    cfg = EqConfig()
+    d = cfg.d_adapt
     rng = np.random.default_rng(12)
     twin = EqTwin(lanes)
     smp = random_samples(rng, 1, lanes, 200)
@@ -314,15 +338,15 @@ def test_first_update_seen_after_d_adapt():
     quiet = [np.zeros(16, dtype=np.int64)] * 4
     probe = [np.arange(16) * 7 - 50 for _ in range(4)]
     # zero beats fall below the power threshold and make no update of their own
-    for cycle in range(1, 50):
-        twin.cycle(cycle < 45, *(probe if cycle in (38, 39) else quiet))
-    outs = {o[0] - 8: o for o in twin.outputs}
+    for cycle in range(1, d + 11):
+        twin.cycle(cycle < d + 6, *(probe if cycle in (d - 1, d) else quiet))
+    outs = {o[0] - cfg.latency: o for o in twin.outputs}
     spike = EqTwin(lanes)
     spike.banks = [Bank(freeze=1)] * 2
     ref = spike.run(np.ones(1, bool), *[np.array([p]) for p in probe])
     # both probes follow a zero beat, so with the centre spike their outputs would match
-    assert all((outs[38][1 + p] == ref[p][0]).all() for p in range(4))
-    assert any((outs[39][1 + p] != ref[p][0]).any() for p in range(4))
+    assert all((outs[d - 1][1 + p] == ref[p][0]).all() for p in range(4))
+    assert any((outs[d][1 + p] != ref[p][0]).any() for p in range(4))
     assert twin.los == (1, 1)
 
 
@@ -409,7 +433,7 @@ def test_centre_discards_updates_of_old_taps(offset):
             changes.append((cycle, changed))
     first = [cycle for cycle, changed in changes if changed]
     assert first[0] == x_cycle
-    assert first[1] == x_cycle + 1 + 1 + 37
+    assert first[1] == x_cycle + 1 + 1 + EqConfig().tap_write
 
 
 def test_commit_switch_and_hold():
@@ -422,14 +446,15 @@ def test_commit_switch_and_hold():
     assert twin.cycle(True, *smp, apb=Apb(True, regs.COMMIT, 1)) == (0, False)
     twin.cycle(True, *smp)
     assert twin.active_bank == 1 and twin.banks[1].mode == 2 and twin.banks[0].mode == 0
-    while twin.cycle_count < w + 37:
+    hold = EqConfig().commit_hold
+    while twin.cycle_count < w + hold:
         twin.cycle(False)
-    # a read returns the value of its setup cycle, here w + 36 and then w + 37
+    # a read returns the value of its setup cycle, here w + hold - 1 and then w + hold
     assert twin.cycle(False, apb=Apb(False, regs.STATUS)) == (0b11, False)
     twin.cycle(False)
     assert twin.cycle(False, apb=Apb(False, regs.STATUS)) == (0b01, False)
     twin2 = EqTwin(8)
-    for access, accepted in ((36, False), (37, True)):
+    for access, accepted in ((hold - 1, False), (hold, True)):
         twin2.reset()
         twin2.cycle(False)
         twin2.cycle(False, apb=Apb(True, regs.COMMIT, 1))
@@ -558,3 +583,22 @@ def test_freq_write_wins_and_holds():
     before = twin.freq[0] & 0xFF
     twin.cycle(False)
     assert twin.freq[0] == fixed.signed(0xAB00 | before, 16)
+
+
+def test_format_table_matches_specification():
+    text = SPEC.read_text()
+    section = text.split("Settings per format\n-------------------\n", 1)[1].split("\n----", 1)[0]
+    names = {"G": "grid", "FHOLD": "fhold_dd"}
+    rows = {}
+    for line in section.splitlines():
+        found = re.match(r"``(\w+)``(?: in DD)?\s+(\d+)\s+(\d+)\s+(\d+)\s+(\d+)\s*$", line)
+        if found:
+            rows[names.get(found[1], found[1].lower())] = [int(v) for v in found.groups()[1:]]
+    assert sorted(rows) == sorted(formats.FIELDS)
+    for index, fmt in enumerate(("qpsk", "qam16", "qam64", "qam256")):
+        row = formats.SETTINGS[fmt]
+        assert {name: values[index] for name, values in rows.items()} == row, fmt
+        assert row["r2"] == sweep.radius_squared(fmt, row["grid"])
+        cma, dd = formats.banks(fmt)
+        assert (cma.mode, cma.fhold, dd.mode, dd.fhold) == (0, 0, 2, row["fhold_dd"])
+        assert cma.with_(mode=2) == dd.with_(fhold=0)

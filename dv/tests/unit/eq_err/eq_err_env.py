@@ -19,7 +19,7 @@ GEOMETRY = Geometry.of(LANES)
 ADAPT = GEOMETRY.adapt_lanes
 
 # cycles after the filter output
-LAT_ERR = 24
+LAT_ERR = 27
 FREQ_WRITE = CONFIG.freq_write - CONFIG.freq_read
 BANK_LEAD = 7
 BANK_TAIL = CONFIG.tap_write - CONFIG.freq_read
