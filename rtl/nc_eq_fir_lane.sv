@@ -70,12 +70,16 @@ module nc_eq_fir_lane
   endfunction
 
   function automatic logic [SYM_W-1:0] clamp_sym(logic signed [ROUNDED_W-1:0] value);
+    logic [SYM_W-1:0] clamped;
+
     if (value > ROUNDED_W'(SYM_MAX)) begin
-      return SYM_W'(SYM_MAX);
+      clamped = SYM_W'(SYM_MAX);
     end else if (value < ROUNDED_W'(SYM_MIN)) begin
-      return SYM_W'(SYM_MIN);
+      clamped = SYM_W'(SYM_MIN);
+    end else begin
+      clamped = value[SYM_W-1:0];
     end
-    return value[SYM_W-1:0];
+    return clamped;
   endfunction
 
   // products: (tr*sr - ti*si) + j(tr*si + ti*sr)

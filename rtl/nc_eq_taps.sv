@@ -76,14 +76,17 @@ module nc_eq_taps
     logic [SHIFT_W-1:0] amount;
     logic [SHIFTED_W-1:0] below_half;
     logic signed [SHIFTED_W-1:0] biased;
+    grad_t rounded;
 
     amount = (shift > SHIFT_W'(SHIFT_LIMIT)) ? SHIFT_W'(SHIFT_LIMIT) : shift;
     if (amount == '0) begin
-      return value;
+      rounded = value;
+    end else begin
+      below_half = ~({SHIFTED_W{1'b1}} << (amount - 1'b1));
+      biased = SHIFTED_W'(value) + signed'(below_half) + SHIFTED_W'(!value[GRAD_W-1]);
+      rounded = GRAD_W'(biased >>> amount);
     end
-    below_half = ~({SHIFTED_W{1'b1}} << (amount - 1'b1));
-    biased = SHIFTED_W'(value) + signed'(below_half) + SHIFTED_W'(!value[GRAD_W-1]);
-    return GRAD_W'(biased >>> amount);
+    return rounded;
   endfunction
 
   function automatic acc_t keep_symmetric(acc_t value);
@@ -92,14 +95,17 @@ module nc_eq_taps
 
   function automatic tap_t round_tap(acc_t value);
     logic signed [TAP_ROUND_W-1:0] rounded;
+    tap_t tap;
 
     rounded = TAP_ROUND_W'(((ACC_W + 1)'(value) + (ACC_W + 1)'(1 << (ACC_SHIFT - 1))) >>> ACC_SHIFT);
     if (rounded > TAP_ROUND_W'(TAP_MAX)) begin
-      return tap_t'(TAP_MAX);
+      tap = tap_t'(TAP_MAX);
     end else if (rounded < TAP_ROUND_W'(TAP_MIN)) begin
-      return tap_t'(TAP_MIN);
+      tap = tap_t'(TAP_MIN);
+    end else begin
+      tap = tap_t'(rounded);
     end
-    return tap_t'(rounded);
+    return tap;
   endfunction
 
   assign grad   = i_grad;
