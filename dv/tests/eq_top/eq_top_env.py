@@ -9,16 +9,18 @@ from cocotb.clock import Clock
 from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge
 
 from eqmodel import channel as eq_channel
-from eqmodel.fixed import Apb, EqTwin
+from eqmodel.fixed import Apb, EqConfig, EqTwin
 from ncmodel import floatbps
 from top.nc_regs import RegisterMap
 
-SYM_W = 9
-LATENCY = 8
+# cycle offsets follow the model
+CONFIG = EqConfig()
+SYM_W = CONFIG.sym_w
+LATENCY = CONFIG.latency
 CLOCK_PS = 2083
-D_ADAPT = 39
-TAP_WRITE = 37
-COMMIT_HOLD = 37
+D_ADAPT = CONFIG.d_adapt
+TAP_WRITE = CONFIG.tap_write
+COMMIT_HOLD = CONFIG.commit_hold
 HEADER = Path(__file__).resolve().parents[3] / "sw" / "nc_eq_regs.h"
 
 SAMPLE_PORTS = ("i_x_smp_i", "i_x_smp_q", "i_y_smp_i", "i_y_smp_q")
@@ -78,7 +80,7 @@ FORMATS = ("qpsk", "qam16", "qam64", "qam256")
 # counters and flags may count an event a few cycles off the twin, and the error power
 # monitor's update cycle is not specified, so these reads are compared only after the
 # traffic has stopped for this many cycles
-QUIET_CYCLES = 48
+QUIET_CYCLES = max(CONFIG.d_adapt, CONFIG.acc_sat_delay, CONFIG.epm_write, CONFIG.freq_write) + LATENCY + 1
 LOOSE_READS = (0x024, 0x034, 0x038, 0x03C, 0x048, 0x04C)
 
 
@@ -143,15 +145,17 @@ def signed32(value):
 
 
 class ApbRequest:
-    def __init__(self, write, addr, data, strb, prot, access):
+    def __init__(self, write, addr, data, strb, prot, access, exact=True):
         self.write = write
         self.addr = addr
         self.data = data & 0xFFFFFFFF
         self.strb = strb
         self.prot = prot
         self.access = access
+        self.exact = exact
         self.access_cycle = None
         self.rdata = None
+        self.twin_data = None
         self.slverr = None
         self.aborted = False
         self.done = Event()
@@ -300,14 +304,18 @@ class EqEnv:
 
     # APB master
 
-    def apb_request(self, write, addr, data=0, strb=0xF, prot=0, access=None):
-        """Queue a transfer; with access, its access phase falls exactly in that cycle."""
-        request = ApbRequest(write, addr, data, strb, prot, access)
+    def apb_request(self, write, addr, data=0, strb=0xF, prot=0, access=None, exact=True):
+        """Queue a transfer; with access, its access phase falls exactly in that cycle.
+
+        A read with exact False of a counter, ERRORS or EPM is not compared with the twin,
+        because the interface leaves the cycle in which they take an event open.
+        """
+        request = ApbRequest(write, addr, data, strb, prot, access, exact)
         self.apb_queue.append(request)
         return request
 
-    async def apb(self, write, addr, data=0, strb=0xF, prot=0, access=None):
-        request = self.apb_request(write, addr, data, strb, prot, access)
+    async def apb(self, write, addr, data=0, strb=0xF, prot=0, access=None, exact=True):
+        request = self.apb_request(write, addr, data, strb, prot, access, exact)
         await request.done.wait()
         return request
 
@@ -529,7 +537,9 @@ class EqEnv:
             if pslverr != int(want_error):
                 self.fail(f"cycle {cycle}: {'write' if request.write else 'read'} {request.addr:#05x} "
                           f"PSLVERR {pslverr}, twin {int(want_error)}")
-            loose = request.addr in LOOSE_READS and cycle - 1 - self.last_entry <= QUIET_CYCLES
+            request.twin_data = want_data
+            recent = cycle - 1 - self.last_entry <= QUIET_CYCLES
+            loose = request.addr in LOOSE_READS and (recent or not request.exact)
             if not request.write and loose:
                 self.loose_reads += 1
             elif not request.write:

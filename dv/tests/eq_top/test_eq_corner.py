@@ -2,8 +2,8 @@ import numpy as np
 
 import cocotb
 
-from eq_top_env import (CMD_CAPTURE, CMD_CENTRE, CMD_LOAD, CMD_ORTHO, D_ADAPT, FORMATS, MODE_DD, MODE_RDE,
-                        TAP_WRITE, EqEnv, stream)
+from eq_top_env import (CMD_CAPTURE, CMD_CENTRE, CMD_LOAD, CMD_ORTHO, COMMIT_HOLD, D_ADAPT, FORMATS, MODE_DD,
+                        MODE_RDE, TAP_WRITE, EqEnv, stream)
 from test_eq_taps import check_orthogonal, random_taps
 
 ACC_MAX = (1 << 23) - 1
@@ -122,7 +122,7 @@ async def test_refusals_under_traffic(dut):
     for addr in (0x00C, 0x058, 0x3E0, 0x5E0, 0x102):
         await env.write(addr, 0xFFFFFFFF, expect_error=True)
         await env.read(addr, expect_error=True)
-    await env.wait_until(first.access_cycle + 40)
+    await env.wait_until(first.access_cycle + COMMIT_HOLD + 3)
     await env.write_reg("COMMIT", 1)
     await env.settle()
     for register, want in (("COMMIT_COUNT", 2), ("REFUSE_COUNT", 1), ("ERRORS", 1)):

@@ -216,7 +216,7 @@ async def test_strobes(dut):
 
 @cocotb.test()
 async def test_commit_hold(dut):
-    """STATUS.HOLDING from W + 1 to W + 36, a commit refused at W + 36 and accepted at W + 37."""
+    """STATUS.HOLDING through the hold, a commit refused in its last cycle and accepted in the first after it."""
     env = EqEnv(dut)
     await env.start()
     env.watchdog(4000)

@@ -2,7 +2,7 @@ import numpy as np
 
 import cocotb
 
-from eq_top_env import CMD_CAPTURE, MODE_RDE, EqEnv, stream, valid_pattern
+from eq_top_env import CMD_CAPTURE, COMMIT_HOLD, MODE_RDE, EqEnv, stream, valid_pattern
 
 START_BEATS = 24
 RESET_BEATS = 60
@@ -63,7 +63,7 @@ async def test_reset_mid_traffic(dut):
     for round_index, kind in enumerate(FIRST_ACCESSES):
         hold = round_index % 2 == 0
         await env.commit(MU_CMA=3, MODE=MODE_RDE if round_index % 3 == 2 else 0, LEAK=round_index)
-        await env.commit(MU_RDE=4, access=env.cycle + 40)
+        await env.commit(MU_RDE=4, access=env.cycle + COMMIT_HOLD + 3)
         env.send_stream(source, valid=valid_pattern(RESET_BEATS, rng, 0.8 if round_index % 2 else 1.0, 3))
 
         # reset mid-stream

@@ -2,7 +2,7 @@ import numpy as np
 
 import cocotb
 
-from eq_top_env import MODE_DD, EqEnv, decision_errors, stream, valid_pattern
+from eq_top_env import D_ADAPT, MODE_DD, EqEnv, decision_errors, stream, valid_pattern
 
 # commit to DD and stream length
 STREAM_BEATS = {128: (380, 640), 8: (1500, 2600)}
@@ -76,7 +76,8 @@ async def test_gap_patterns(dut):
     await env.start()
     rng = np.random.default_rng(71)
     source = stream("qam16", GAP_BEATS, env.lanes, seed=72, esn0_db=20.0, level=44.0, dgd=0.5)
-    long_gaps = np.insert(np.ones(GAP_BEATS, dtype=bool), [GAP_BEATS // 3] * 45 + [2 * GAP_BEATS // 3] * 3, False)
+    long_gaps = np.insert(np.ones(GAP_BEATS, dtype=bool), [GAP_BEATS // 3] * (D_ADAPT + 6) + [2 * GAP_BEATS // 3] * 3,
+                          False)
     patterns = [valid_pattern(GAP_BEATS, rng, p_valid=0.5, max_gap=6), long_gaps]
     env.watchdog(4 * sum(len(p) for p in patterns) + 3000)
 
