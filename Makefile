@@ -55,7 +55,7 @@ SLANG_WAIVERS = rtl/lint/slang.f
 # the long top-level runs first, the short unit runs fill the end
 NC_UNIT_DIRS = dv/tests/unit/metric dv/tests/unit/unwrap dv/tests/unit/window
 EQ_TEST_DIRS = $(wildcard dv/tests/eq_top) $(wildcard dv/tests/unit/eq_*)
-TEST_DIRS = dv/tests/top $(EQ_TEST_DIRS) $(NC_UNIT_DIRS)
+TEST_DIRS = dv/tests/chain dv/tests/top $(EQ_TEST_DIRS) $(NC_UNIT_DIRS)
 
 # Neath-CPR's coverage folders, the equalizer's are taken from EQ_TEST_DIRS
 COVERAGE_DIRS = dv/tests/top $(NC_UNIT_DIRS)
