@@ -28,8 +28,8 @@ module nc_eq_grad
     output grad_set_t o_grad
 );
 
-  // The window written in cycle e+1 is read in cycle e+30. It is registered
-  // twice, so it meets the registered errors in cycle e+33, and the input
+  // The window written in cycle e+1 is read in cycle e+33. It is registered
+  // twice, so it meets the registered errors in cycle e+36, and the input
   // power starts from the first of the two registers.
   localparam int ERR_CYCLE = EQ_LAT_FIR + EQ_LAT_ERR;
   localparam int READ_LAG = ERR_CYCLE - 3;

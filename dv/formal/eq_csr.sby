@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 2
 cover: mode cover
-cover: depth 44
+cover: depth 52
 
 [engines]
 smtbmc yices
