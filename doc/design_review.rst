@@ -299,3 +299,84 @@ Findings on the specification
        of ``F`` that are not written keep the value of the access cycle.
      - ``test_eq_registers.test_strobes`` (reserved codes),
        ``test_eq_registers.test_frequency_strobes``
+
+Findings on the error unit's pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The error unit missed 480 MHz at full size, so it was given more stages, and
+every cycle offset that follows from its latency moved. The changed
+specification was reviewed before the RTL by one reviewer who had only the
+requirements, the specification and the interface. Two findings were not
+taken, because the full-size synthesis of the unit showed the opposite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - The stage table ended at CORDIC iteration 13 in cycle ``e + 46``, the
+       cycle of ``F``. Iteration 14 moves the angle by one count, so
+       ``m = (2^24, 12345678)`` gives 6616 after 16 iterations and 6617
+       after 14.
+     - high
+     - Both values of ``z`` after iteration 14 are formed in ``e + 45`` and
+       the sign of ``y`` after iteration 13 picks one in ``e + 46``. The
+       table lists every iteration.
+     - ``test_eq_err.test_frequency_ramp`` and
+       ``test_eq_err.test_random_settings_and_gaps``, bit-exact ``F``
+   * - ``F`` is written at ``e + 46`` under the beat's ``FHOLD``, after the
+       bank is free at ``e + 40``. A commit accepted 40 cycles after one that
+       set ``FHOLD`` rewrites that bank, and the old beats' writes then
+       follow the new bank.
+     - medium
+     - ``FAVG`` and ``FHOLD`` are taken once, at ``e + 16``, and the decision
+       to write ``F`` travels with the beat down the CORDIC pipeline.
+     - ``test_eq_err.test_random_settings_and_gaps`` (a random ``FHOLD`` in
+       each bank, tagged per beat)
+   * - ``STATUS.HOLDING`` fell 40 cycles after a commit that set ``FHOLD``,
+       and a software write of ``F`` made at once was overwritten by the last
+       beats of the old bank in the next two cycles.
+     - medium
+     - ``COMMIT_HOLD`` is the larger of ``TAP_WRITE`` and ``FREQ_WRITE``
+       (46).
+     - ``test_eq_modes.test_frequency_hold_and_write``,
+       ``test_eq_meets.test_refusal_then_first_accepted``,
+       ``test_eq_registers.test_commit_hold``, and the ``nc_eq_csr`` proof
+   * - The CORDIC iterations were split into two cycles for a 30-bit add that
+       should fit one, while the 42-bit averaging loop, which cannot be
+       split, was left in one.
+     - medium
+     - Not taken for the split: the one-cycle iteration was the worst path of
+       the full-size build (-305 ps, 31 cells deep). The averaging loop
+       missed only from its ``FAVG`` and ``FHOLD`` fields, which are now
+       registered a cycle ahead.
+     - ``make synth`` of ``nc_eq_err`` at 128 lanes
+   * - The sum of ``z4`` over 29 lanes sits in one stage, while the lighter
+       16-lane power sum takes two.
+     - medium
+     - Not taken: the full-size build met with this stage as its tightest
+       path (+73 ps).
+     - ``make synth`` of ``nc_eq_err`` at 128 lanes
+   * - The gradient's window was said to be read 32 cycles after it is
+       written, a figure of the old latency that would pair a beat's error
+       with the inputs of a later beat.
+     - low
+     - The window is written in ``e + 1`` and read in ``e + 33``, from a
+       delay line of 64 words.
+     - every bit-exact top-level test, for example
+       ``test_eq_stream`` and ``test_eq_paths.test_gap_lengths``
+   * - The interface advised reading counters four cycles after the traffic
+       stops, but accumulator saturations are counted at ``e + 42``.
+     - low
+     - The interface gives 44 cycles after the last input beat.
+     - ``test_eq_meets.test_clear_meets_saturation``
+   * - Argmin levels 4 and 5 in one stage are about 1.9 ns as two cascaded
+       levels.
+     - low
+     - The four remaining sums are compared in all six pairs at once, lowest
+       index among the least sums.
+     - ``test_eq_err.test_every_mode_and_format``, and ``make synth`` of
+       ``nc_eq_err``
