@@ -290,8 +290,9 @@ Findings on the specification
      - A clear wins for counters and monitors, an event wins for sticky
        flags, and events within four cycles before a clear are not
        specified.
-     - The model follows the rule. No test puts a clear and an event in one
-       cycle (known issues).
+     - ``test_eq_meets.test_clear_meets_count`` and
+       ``test_eq_meets.test_clear_meets_saturation``, a cycle before, at and
+       after the event
    * - Reserved codes with their byte strobe low, and FREQ writes with one
        strobe low, had no stated outcome.
      - low
