@@ -389,7 +389,7 @@ def main():
         if match:
             for path in match.group(2).split():
                 text = git("show", f"{match.group(1)}:{path}")
-                drawn.setdefault(path, set()).update(code.strip() for code in text.splitlines())
+                drawn.setdefault(path, set()).update(" ".join(code.split()) for code in text.splitlines())
 
     committed = [p for p in git("ls-tree", "-r", "--name-only", args.rev, "rtl/").split()
                  if block["files"].fullmatch(p)]
@@ -401,7 +401,7 @@ def main():
     def eligible(path, text):
         if is_excluded_file(text):
             return []
-        return [e for e in mutable_lines(text) if e[1].strip() not in drawn.get(path, ())]
+        return [e for e in mutable_lines(text) if " ".join(e[1].split()) not in drawn.get(path, ())]
 
     undrawn = {p: eligible(p, t) for p, t in tree_text.items()}
     new_files = [p for p in committed if eligible(p, committed_text[p])]

@@ -115,9 +115,10 @@ def apply(row, rtl_copy):
         return None
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
-    old = row["old"].strip()
-    if not (number <= len(lines) and lines[number - 1].strip() == old):
-        matches = [i + 1 for i, line in enumerate(lines) if line.strip() == old]
+    # a line realigned by the formatter is the same line
+    old = " ".join(row["old"].split())
+    if not (number <= len(lines) and " ".join(lines[number - 1].split()) == old):
+        matches = [i + 1 for i, line in enumerate(lines) if " ".join(line.split()) == old]
         if len(matches) != 1:
             return None
         number = matches[0]
