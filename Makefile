@@ -75,7 +75,7 @@ RTL_WORDS = $(RTL_PACKAGES) $(RTL_MODULES)
 RTL_TOPS = $(basename $(notdir $(RTL_MODULES)))
 endif
 
-.PHONY: all lint elab test sweep eq-sweep eq-targets synth pnr pnr-report versions clean
+.PHONY: all lint elab test sweep eq-sweep eq-targets eq-settings synth pnr pnr-report versions clean
 
 all: lint elab test
 
@@ -134,12 +134,15 @@ test:
 sweep:
 	PYTHONPATH=dv/model $(PYTHON) -m ncmodel.sweep
 
-# the equalizer's word-length sweep and its model targets, outside CI
+# the equalizer's word-length sweep, model targets and settings sweep, outside CI
 eq-sweep:
 	PYTHONPATH=dv/model $(PYTHON) -m eqmodel.sweep
 
 eq-targets:
 	PYTHONPATH=dv/model $(PYTHON) -m eqmodel.targets
+
+eq-settings:
+	PYTHONPATH=dv/model $(PYTHON) -m eqmodel.settings
 
 synth:
 	@mkdir -p $(BUILD)/synth

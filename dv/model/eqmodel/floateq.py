@@ -15,9 +15,9 @@ HIST = TAPS - 2
 ACC_ONE = float(1 << 22)
 CAR_PHASES = 32
 CAR_N_MAX = 7
-TAP_READ = -1
-TAP_WRITE = 37
-FREQ_READ = 8
+TAP_READ = EqConfig().tap_read
+TAP_WRITE = EqConfig().tap_write
+FREQ_READ = EqConfig().freq_read
 FREQ_WRITE = EqConfig().freq_write
 MODES = ("cma", "rde", "dd")
 

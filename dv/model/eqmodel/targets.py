@@ -27,7 +27,8 @@ ERRSH_DD   0      16*(y - d) is about 320 counts at a BER of 1e-2.
 FAVG       8      floating point, 16-QAM, 17 dB, 200 MHz: 19.5 % wrong DD
                   decisions at 4, 5.0 % at 8 and 4.7 % at 10, against 5.5 %
                   with no offset. F scatters by 1,700 counts at 4 and 470 at
-                  8. 64- and 256-QAM need 12.
+                  8. The offset runs take every format's own row
+                  (eqmodel.formats).
 =========  =====  ===========================================================
 """
 
@@ -42,7 +43,7 @@ import numpy as np
 
 from ncmodel.config import LEVELS, fmt_code
 
-from . import channel, fixed, floateq, regs, sweep
+from . import channel, fixed, floateq, formats, regs, sweep
 
 DEFAULTS = {
     "mu_cma": 6,
@@ -67,11 +68,9 @@ ROTATION_TARGET = 1e5
 ROTATION_RATES = (1e5, 2e5, 5e5, 1e6, 2e6, 5e6, 1e7)
 PENALTY_SNR = np.arange(16.0, 21.01, 1.0)
 OFFSET_HZ = 200e6
-# the 4th-power estimate scatters more on the denser formats
-OFFSET_FAVG = {"qpsk": 8, "qam16": 8, "qam64": 12, "qam256": 12}
-# smaller steps keep the CMA misadjustment of the denser formats below their decision distance
-FORMAT_STEPS = {"qam64": {"mu_cma": 8, "mu_rde": 8, "mu_dd": 10},
-                "qam256": {"mu_cma": 8, "mu_rde": 8, "mu_dd": 10}}
+OFFSET_SEEDS = (500, 600)
+# the rows with the reset step sizes, which stay in the run as printed rows
+DEFAULT_STEP_ROWS = {"qam256": {"favg": 12}}
 LOS_CYCLES = 480000
 LOS_LEAK = 12
 
@@ -231,49 +230,63 @@ def report_rotation(held_results, ber_results):
 
 # residual frequency offset
 
-def offset_task(task):
-    fmt, snr, seed, own_steps = task
-    grid = sweep.FORMAT_GRID[fmt]
-    stream = channel.make_stream(fmt, CMA_BEATS + DD_BEATS, LANES, esn0_db=snr, level=grid,
+def offset_run(fmt, snr, seed, cma_bank, dd_bank, cma_beats=CMA_BEATS, dd_beats=DD_BEATS):
+    """DD after CMA with a 200 MHz offset, measured over the second half of DD.
+
+    Returns whether DD held, its worst effective SNR, the shares of wrong DD
+    decisions and of wrong decisions of a slicer given the true phase, the rms
+    phase error of the carrier search against the true phase (degrees, taken
+    modulo a quarter turn), the number of decisions and F of both outputs (MHz).
+    """
+    level = sweep.FORMAT_GRID[fmt]
+    grid = dd_bank.grid
+    stream = channel.make_stream(fmt, cma_beats + dd_beats, LANES, esn0_db=snr, level=level,
                                  dvts=DVTS, freq=OFFSET_HZ, seed=seed)
-    changes = dict(FORMAT_STEPS.get(fmt, {}) if own_steps else {}, favg=OFFSET_FAVG[fmt])
-    phases = [(sweep.bank_for(fmt, **changes), CMA_BEATS),
-              (sweep.bank_for(fmt, "dd", **changes), DD_BEATS)]
-    lanes = LANES
-    twin_out, twin = run_traced(stream, phases)
-    rows_cma = blocks(twin_out, stream, CMA_BEATS - 500, CMA_BEATS)
-    rows_dd = blocks(twin_out, stream, CMA_BEATS, CMA_BEATS + DD_BEATS)
+    out, twin = run_traced(stream, [(cma_bank, cma_beats), (dd_bank, dd_beats)])
+    rows_cma = blocks(out, stream, cma_beats - 500, cma_beats)
+    rows_dd = blocks(out, stream, cma_beats, cma_beats + dd_beats)
     held, worst = dd_held(rows_cma, rows_dd)
 
-    # DD decisions of the second half against the sent points
-    first = CMA_BEATS + DD_BEATS // 2
-    mapping = sweep.match(twin_out, stream, range(first, first + BLOCK))
-    dd_trace = [entry for entry in twin.trace if entry["mode"] == 2]
+    first = cma_beats + dd_beats // 2
+    mapping = sweep.match(out, stream, range(first, first + BLOCK))
+    dd_trace = [entry for entry in twin.trace if entry["mode"] == regs.MODE_DD]
     g = twin.geometry
     lanes_a = np.arange(g.a0, g.a1 + 1)
     sym = stream.sym.reshape(2, -1)
     phase = stream.phase.reshape(-1)
     wrong = genie = total = 0
+    squares = []
     for offset, entry in enumerate(dd_trace):
-        beat = CMA_BEATS + offset
+        beat = cma_beats + offset
         if beat < first:
             continue
-        index = beat * lanes + lanes_a
+        index = beat * LANES + lanes_a
         for pol_out, (_, pol, delay, gain) in enumerate(mapping):
             sent = index - delay
             theta = phase[index] + np.angle(gain)
             true = grid * sym[pol, sent] * np.exp(1j * theta)
-            turn = np.exp(2j * math.pi * entry["phase"][pol_out] / 4096.0)
-            target = (entry["dec_i"][pol_out] + 1j * entry["dec_q"][pol_out]) * turn
+            estimate = 2.0 * math.pi * entry["phase"][pol_out] / 4096.0
+            target = (entry["dec_i"][pol_out] + 1j * entry["dec_q"][pol_out]) * np.exp(1j * estimate)
             wrong += int(np.count_nonzero(np.abs(target - true) > grid))
-            y = twin_out[pol_out, beat, lanes_a] * np.exp(-1j * theta)
+            y = out[pol_out, beat, lanes_a] * np.exp(-1j * theta)
             sliced = floateq.slice_grid(y, fmt, grid)
             genie += int(np.count_nonzero(np.abs(sliced - grid * sym[pol, sent]) > grid))
             total += lanes_a.size
+            squares.append(np.angle(np.exp(4j * (estimate - theta))) / 4.0)
+    error = math.degrees(math.sqrt(np.mean(np.concatenate(squares) ** 2))) if squares else math.nan
     freq = [f * 61.44e9 / 2**18 / 1e6 for f in twin.freq]
-    steps = phases[1][0]
-    return (fmt, snr, f"{steps.mu_cma}/{steps.mu_dd}", held, worst, wrong / max(total, 1),
-            genie / max(total, 1), total, freq)
+    total = max(total, 1)
+    return held, worst, wrong / total, genie / total, error, total, freq
+
+
+def offset_task(task):
+    fmt, snr, seed, label = task
+    if label == "table":
+        cma_bank, dd_bank = formats.banks(fmt)
+    else:
+        cma_bank = sweep.bank_for(fmt, **DEFAULT_STEP_ROWS[fmt])
+        dd_bank = cma_bank.with_(mode=regs.MODE_DD)
+    return (fmt, snr, label, dd_bank) + offset_run(fmt, snr, seed, cma_bank, dd_bank)
 
 
 def run_traced(stream, phases):
@@ -283,10 +296,7 @@ def run_traced(stream, phases):
     start = 0
     for bank, beats in phases:
         sweep.program(twin, bank)
-        if bank.mode != 2:
-            twin.trace_on = False
-        else:
-            twin.trace_on = True
+        twin.trace_on = bank.mode == regs.MODE_DD
         parts = [a[start:start + beats] for a in (stream.x_i, stream.x_q, stream.y_i, stream.y_q)]
         x_i, x_q, y_i, y_q = twin.run(np.ones(beats, dtype=bool), *parts)
         out[0, start:start + beats] = x_i + 1j * x_q
@@ -297,18 +307,28 @@ def run_traced(stream, phases):
 
 def report_offset(results):
     print(f"\nDD with a residual offset of {OFFSET_HZ / 1e6:.0f} MHz, DGD 0, dvTs {DVTS:g}, "
-          f"random rotation, CMA {CMA_BEATS} beats then DD {DD_BEATS} beats; wrong decisions "
-          f"over the last {DD_BEATS // 2} DD beats")
-    print("  MU is MU_CMA/MU_DD; the denser formats run with the default step sizes and with their own")
-    print(f"  {'format':7s} {'Es/N0':>6s} {'MU':>5s} {'FAVG':>5s} {'DD wrong':>9s} {'true phase':>11s} "
-          f"{'DD min dB':>10s} {'F (MHz)':>16s}  held")
+          f"random rotation, CMA {CMA_BEATS} beats then DD {DD_BEATS} beats, measured over "
+          f"the last {DD_BEATS // 2} DD beats")
+    print("  every format runs with its row of the settings table of the specification "
+          "(eqmodel.formats)")
+    print("  printed only: 256-QAM with the 16-QAM step sizes, which does not count towards the target")
+    print("  MU is MU_CMA/MU_DD, FH is FHOLD in DD, phase err is the rms error of the carrier search "
+          "against the true phase")
+    print(f"  {'format':7s} {'settings':13s} {'Es/N0':>6s} {'G':>3s} {'MU':>5s} {'N':>2s} "
+          f"{'FAVG':>4s} {'FH':>2s} {'DD wrong':>9s} {'true phase':>10s} {'phase err':>9s} "
+          f"{'DD min dB':>9s} {'F (MHz)':>15s}  held")
     ok = True
-    for fmt, snr, steps, held, worst, wrong, genie, total, freq in results:
-        print(f"  {fmt:7s} {snr:6.1f} {steps:>5s} {OFFSET_FAVG[fmt]:5d} {100 * wrong:8.2f}% "
-              f"{100 * genie:10.2f}% {worst:10.1f} {freq[0]:7.1f} {freq[1]:7.1f}  "
-              f"{'yes' if held else 'no'}")
-        ok &= held and total > 0
-    print(f"holds DD with {OFFSET_HZ / 1e6:.0f} MHz in every format   {'PASS' if ok else 'FAIL'}")
+    for fmt, snr, label, bank, held, worst, wrong, genie, error, total, freq in results:
+        counted = label == "table"
+        name = "table" if counted else "16-QAM steps"
+        print(f"  {fmt:7s} {name:13s} {snr:6.1f} {bank.grid:3d} {bank.mu_cma:2d}/{bank.mu_dd:<2d} "
+              f"{bank.car_n:2d} {bank.favg:4d} {bank.fhold:2d} {100 * wrong:8.2f}% "
+              f"{100 * genie:9.2f}% {error:8.2f}d {worst:9.1f} {freq[0]:7.1f} {freq[1]:7.1f}  "
+              f"{'yes' if held else 'no'}{'' if counted else ' (printed only)'}")
+        if counted:
+            ok &= held and total > 1
+    print(f"holds DD with {OFFSET_HZ / 1e6:.0f} MHz in every format with the table's settings   "
+          f"{'PASS' if ok else 'FAIL'}")
     return ok
 
 
@@ -367,15 +387,16 @@ def main(argv=None):
     args = parser.parse_args(argv)
     start = time.time()
 
-    print("defaults: " + ", ".join(f"{name.upper()} {value}" for name, value in DEFAULTS.items()))
+    print("defaults: " + ", ".join(f"{name.upper()} {value}" for name, value in DEFAULTS.items())
+          + f"; D_ADAPT {fixed.EqConfig().d_adapt}, FREQ_WRITE {fixed.EqConfig().freq_write}")
     ok = reset_bank_check()
 
     offset_tasks = []
-    for index, fmt in enumerate(OFFSET_FAVG):
+    for index, fmt in enumerate(formats.SETTINGS):
         base = snr_for_ber(fmt)
-        for own in (False, True) if fmt in FORMAT_STEPS else (False,):
-            offset_tasks += [(fmt, round(base, 1), 500 + index, own),
-                             (fmt, round(base + 3.0, 1), 600 + index, own)]
+        for label in ("table", "default") if fmt in DEFAULT_STEP_ROWS else ("table",):
+            offset_tasks += [(fmt, round(base + rise, 1), seed + index, label)
+                             for rise, seed in zip((0.0, 3.0), OFFSET_SEEDS)]
     held_tasks = [(rate, SNR_DB, 700 + i, False) for i, rate in enumerate(ROTATION_RATES)]
     ber_tasks = [(rate, float(snr), 800 + i, True)
                  for rate in (0.0, ROTATION_TARGET) for i, snr in enumerate(PENALTY_SNR)]
