@@ -73,14 +73,19 @@ module nc_diff_decoder
   end
 
   // level_gray takes a thermometer code, which the slicer gives because k*D rises with k
+  logic [LANES-1:0] level_a_thermometer;
+  logic [LANES-1:0] level_c_thermometer;
+
   for (genvar j = 0; j < LANES; j++) begin : g_check
-    a_level_a_thermometer :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_valid |-> ((i_level_a[j] & (i_level_a[j] + 1'b1)) == '0));
-    a_level_c_thermometer :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_valid |-> ((i_level_c[j] & (i_level_c[j] + 1'b1)) == '0));
+    assign level_a_thermometer[j] = (i_level_a[j] & (i_level_a[j] + 1'b1)) == '0;
+    assign level_c_thermometer[j] = (i_level_c[j] & (i_level_c[j] + 1'b1)) == '0;
   end
+
+  // one assertion covers every lane, as in the metric's cell
+  a_level_a_thermometer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> &level_a_thermometer);
+  a_level_c_thermometer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> &level_c_thermometer);
 
   a_levels_fit_format :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

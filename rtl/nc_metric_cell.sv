@@ -132,16 +132,23 @@ module nc_metric_cell
 
   assign o_metric = metric_r;
 
-  for (genvar k = 0; k < CANDS; k++) begin : g_check_cand
-    // nearest point never more than half a quadrant away
-    a_dtheta_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_valid |-> dtheta_r[k] <= DTHETA_USED_W'(DTHETA_USED_MAX))
-    else $error("phase %0d candidate %0d: angle distance %0d", i_phase, k, dtheta_r[k]);
+  // One assertion covers every candidate of the cell. The simulator spends about a microsecond
+  // a cycle on each assertion instance, and the full-size top has 8,192 cells.
+  logic [CANDS-1:0] dtheta_in_range;
+  logic [CANDS-1:0] a_in_range;
 
-    a_angle_limit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> a_r[k] <= A_W'(A_MAX))
-    else $error("phase %0d candidate %0d: a = %0d above A_MAX", i_phase, k, a_r[k]);
+  for (genvar k = 0; k < CANDS; k++) begin : g_check_cand
+    assign dtheta_in_range[k] = dtheta_r[k] <= DTHETA_USED_W'(DTHETA_USED_MAX);
+    assign a_in_range[k] = a_r[k] <= A_W'(A_MAX);
   end
+
+  // nearest point never more than half a quadrant away
+  a_dtheta_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> &dtheta_in_range)
+  else $error("phase %0d: angle distance out of range in candidates %b", i_phase, ~dtheta_in_range);
+
+  a_angle_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> &a_in_range)
+  else $error("phase %0d: a above A_MAX in candidates %b (%h)", i_phase, ~a_in_range, a_r);
 
 endmodule

@@ -255,24 +255,32 @@ module nc_metric_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ring <= i_cand_set.ring_last)
   else $error("ring select counted a threshold outside the format");
 
+  // one assertion per check covers every candidate, as in the cell
+  logic [CANDS-1:0] cand_in_format;
+  logic [CANDS-1:0] root_normal;
+  logic [CANDS-1:0] sa_in_range;
+
   for (genvar k = 0; k < CANDS; k++) begin : g_check_cand
-    // candidates inside the format and around the selected ring
-    a_cand_in_format :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |->
-        cand_ring[k] <= i_cand_set.ring_last && int'(cand_ring[k]) >= int'(ring) - CAND_SPAN &&
-        int'(cand_ring[k]) <= int'(ring) + CAND_SPAN)
-    else $error("candidate ring %0d outside the format or the span", k);
-
-    // an index taken with e > 0 has one of its two top bits set
-    a_root_normal :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[STAGE_ROOT_INDEX-1] |->
-        exponent[k] == 0 || index_nxt[k] >= ROOT_IDX_W'(ROOT_NORMAL_MIN))
-    else $error("candidate %0d: root index %0d with exponent %0d", k, index_nxt[k], exponent[k]);
-
-    a_sa_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[STAGE_ROOT] |->
-        sa_r[STAGE_ROOT][k] >= SA_W'(SA_MIN) && sa_r[STAGE_ROOT][k] <= SA_W'(SA_MAX))
-    else $error("candidate %0d: shift sa %0d out of range", k, sa_r[STAGE_ROOT][k]);
+    assign cand_in_format[k] = cand_ring[k] <= i_cand_set.ring_last &&
+        int'(cand_ring[k]) >= int'(ring) - CAND_SPAN && int'(cand_ring[k]) <= int'(ring) + CAND_SPAN;
+    assign root_normal[k] = exponent[k] == 0 || index_nxt[k] >= ROOT_IDX_W'(ROOT_NORMAL_MIN);
+    assign sa_in_range[k] = sa_r[STAGE_ROOT][k] >= SA_W'(SA_MIN) &&
+        sa_r[STAGE_ROOT][k] <= SA_W'(SA_MAX);
   end
+
+  // candidates inside the format and around the selected ring
+  a_cand_in_format :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> &cand_in_format)
+  else $error("candidate rings outside the format or the span: %b", ~cand_in_format);
+
+  // an index taken with e > 0 has one of its two top bits set
+  a_root_normal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[STAGE_ROOT_INDEX-1] |-> &root_normal)
+  else $error("root index under the normal range with e > 0 in candidates %b", ~root_normal);
+
+  a_sa_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[STAGE_ROOT] |-> &sa_in_range)
+  else $error("shift sa out of range in candidates %b (%h)", ~sa_in_range, sa_r[STAGE_ROOT]);
 
 endmodule
