@@ -1,10 +1,9 @@
 #!/usr/bin/env python3
-"""Run cocotb test modules on Poppy or Verilator and judge their results file.
+"""Run cocotb test modules on Poppy, replay them with every assertion on, and judge the results.
 
-Poppy runs in two modes. The default, compiled, builds the design with
-``poppy verilate`` behind cocotb's Verilator harness, which at 128 lanes runs
-about twenty times faster than the event-driven mode with a VPI plug-in. The
-event-driven mode stays available as event.
+The default mode, compiled, builds the design with ``poppy verilate`` behind
+cocotb's Verilator harness. The event-driven mode with a VPI plug-in stays
+available as event. Coverage replays the compiled runs on Verilator.
 """
 
 import argparse
@@ -14,13 +13,14 @@ import fcntl
 import hashlib
 import json
 import os
+import re
 import shlex
 import shutil
 import subprocess
 import sys
-import threading
 import time
 import xml.etree.ElementTree as ET
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent
@@ -166,20 +166,17 @@ def run_poppy(run, build_dir, results_xml, log):
     command += [f"-G{k}={v}" for k, v in run["parameters"].items()]
     if run["random_init"]:
         command += [f"--two-state=random:{run['seed']}", "--two-state-module", run["random_init"]]
-    command += run["sources"]
-    command += [f"+{p}" for p in run["plusargs"]]
+    command += run["sources"] + [f"+{p}" for p in run["plusargs"]]
+    env = cocotb_env(run, build_dir, results_xml)
+    return run_logged(command, build_dir, env, log, run["timeout"])
+
+
+def run_logged(command, cwd, env, log, timeout):
     with open(log, "w") as handle:
         handle.write(shlex.join(command) + "\n")
         handle.flush()
-        process = subprocess.run(
-            command,
-            cwd=build_dir,
-            env=cocotb_env(run, build_dir, results_xml),
-            stdout=handle,
-            stderr=subprocess.STDOUT,
-            timeout=run["timeout"],
-        )
-    return process.returncode
+        return subprocess.run(command, cwd=cwd, env=env, stdout=handle, stderr=subprocess.STDOUT,
+                              timeout=timeout).returncode
 
 
 # Verilator's hot C++ at -O1, which compiles in less time than its default -Os and runs
@@ -196,41 +193,150 @@ def model_command(run, model_dir):
 
     libs = cocotb_tools.config.libs_dir
     harness = cocotb_tools.config.share_dir / "lib" / "verilator" / "verilator.cpp"
-    tool = ["verilator"] if run["sim"] == "verilator" else ["poppy", "verilate"]
-    command = tool + ["-cc", "--exe", "-Mdir", str(model_dir), "--top-module", run["toplevel"],
-                      "--vpi", "--public-flat-rw", "--prefix", "Vtop", "-o", run["toplevel"],
-                      "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator"]
-    command += BUILD_ARGS
-    if run["coverage"]:
-        command += ["--coverage-line", "--coverage-user"]
-    command += ["--timescale", "1ns/1ps"]
+    command = ["poppy", "verilate", "-cc", "--exe", "-Mdir", str(model_dir), "--top-module",
+               run["toplevel"], "--vpi", "--public-flat-rw", "--prefix", "Vtop", "-o", run["toplevel"],
+               "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator"]
+    command += ["--no-assert"] + BUILD_ARGS[1:] + ["--timescale", "1ns/1ps"]
     command += [f"-D{k}={v}" for k, v in run["defines"].items()]
     command += [f"-I{d}" for d in run["includes"]]
     command += [f"-G{k}={v}" for k, v in run["parameters"].items()]
-    return command + [str(harness)] + run["sources"]
+    return command + [str(harness)] + run["sources"] + [str(Path(model_dir) / "record.sv")]
+
+
+# Under cocotb's VPI the compiled mode builds a design that has a concurrent assertion in a
+# slower form, so a compiled run is built without assertions and records the toplevel's
+# ports at every rising edge of i_clk. A plain testbench, built in the fast form with every
+# assertion on, then replays the inputs and stops at the first output that differs. For
+# coverage, Verilator builds the testbench with line and branch coverage instead.
+RECORD = """module replay_record #(
+  parameter int IN_W  = 1,
+  parameter int OUT_W = 1
+) (
+  input logic             i_clk,
+  input logic [ IN_W-1:0] i_in,
+  input logic [OUT_W-1:0] i_out
+);
+  int fd;
+
+  initial fd = $fopen("record.txt", "w");
+  always @(posedge i_clk) $fwrite(fd, "%h %h\\n", i_in, i_out);
+  final $fclose(fd);
+endmodule
+
+bind TOP replay_record #(
+  .IN_W ($bits({INS})),
+  .OUT_W($bits({OUTS}))
+) replay_record_i (
+  .i_clk(i_clk),
+  .i_in ({INS}),
+  .i_out({OUTS})
+);
+"""
+
+REPLAY = """module replay_tb;
+  logic i_clk;
+DECLARATIONS
+  int fd;
+  int cycle;
+
+  assign {INS} = ins;
+  assign {WANTS} = outs;
+
+  TOP PARAMETERS dut (
+PORTS
+  );
+
+  initial begin
+    fd = $fopen("record.txt", "r");
+    if (fd == 0) $fatal(1, "replay: record.txt cannot be read");
+    i_clk = 1'b0;
+    while ($fscanf(fd, "%h %h\\n", ins, outs) == 2) begin
+      #1;
+CHECKS
+      i_clk = 1'b1;
+      #1 i_clk = 1'b0;
+      cycle++;
+    end
+    $display("replay: %0d cycles", cycle);
+    $finish;
+  end
+endmodule
+"""
+
+
+def toplevel_ports(run):
+    """(direction, name) of each port but i_clk, from the toplevel's one-port-a-line header."""
+    header = re.compile(rf"^\s*module\s+{run['toplevel']}\b(.*?)^\s*\);", re.S | re.M)
+    for source in run["sources"]:
+        found = header.search(Path(source).read_text())
+        if found:
+            line = r"^\s*(input|output)\b.*?(\w+)\s*,?\s*(?://.*)?$"
+            ports = re.findall(line, found.group(1), re.M)
+            return [(direction, name) for direction, name in ports if name != "i_clk"]
+    raise SystemExit(f"no source holds module {run['toplevel']}")
+
+
+def record_source(run):
+    ports = toplevel_ports(run)
+    ins = ", ".join(name for direction, name in ports if direction == "input")
+    outs = ", ".join(name for direction, name in ports if direction == "output")
+    return RECORD.replace("TOP", run["toplevel"]).replace("INS", ins).replace("OUTS", outs)
+
+
+def replay_source(run, model_dir):
+    header = (model_dir / "Vtop.h").read_text()
+    widths = dict(re.findall(r"VL_(?:IN|OUT)\w*\(&(\w+),(\d+),", header))
+    ports = toplevel_ports(run)
+    ins = [name for direction, name in ports if direction == "input"]
+    outs = [name for direction, name in ports if direction == "output"]
+    bits = lambda names: sum(int(widths[name]) + 1 for name in names)
+    declarations = [f"  logic [{widths[name]}:0] {name};" for _, name in ports]
+    declarations += [f"  logic [{widths[name]}:0] want_{name};" for name in outs]
+    declarations += [f"  logic [{bits(ins) - 1}:0] ins;", f"  logic [{bits(outs) - 1}:0] outs;"]
+    parameters = ", ".join(f".{k}({v})" for k, v in run["parameters"].items())
+    checks = [f"      if ({name} !== want_{name})\n        $fatal(1, \"replay: {name} is %h, recorded "
+              f"%h, cycle %0d\", {name}, want_{name}, cycle);" for name in outs]
+    text = REPLAY.replace("DECLARATIONS", "\n".join(declarations)).replace("TOP", run["toplevel"])
+    text = text.replace("PARAMETERS", f"#({parameters})" if parameters else "")
+    text = text.replace("PORTS", ",\n".join(f"    .{name}({name})" for name in ["i_clk"] + ins + outs))
+    text = text.replace("CHECKS", "\n".join(checks)).replace("INS", ", ".join(ins))
+    return text.replace("WANTS", ", ".join(f"want_{name}" for name in outs))
+
+
+def replay_command(run, model_dir):
+    (model_dir / "replay_tb.sv").write_text(replay_source(run, model_dir))
+    tool = ["poppy", "verilate"]
+    if run["coverage"]:
+        tool = ["verilator", "--coverage-line", "--coverage-user"]
+    command = tool + ["-cc", "--exe", "--main", "-Mdir", str(model_dir / "replay"),
+                      "--top-module", "replay_tb", "--prefix", "Vtop", "-o", "replay_tb"]
+    command += BUILD_ARGS + ["--timescale", "1ns/1ps"]
+    command += [f"-D{k}={v}" for k, v in run["defines"].items()]
+    command += [f"-I{d}" for d in run["includes"]]
+    return command + run["sources"] + [str(model_dir / "replay_tb.sv")]
 
 
 TOOL_VERSIONS = {}
 
 
-def tool_version(sim):
-    if sim not in TOOL_VERSIONS:
-        tool = "verilator" if sim == "verilator" else "poppy"
+def tool_version(tool):
+    if tool not in TOOL_VERSIONS:
         try:
             process = subprocess.run([tool, "--version"], capture_output=True, text=True)
-            TOOL_VERSIONS[sim] = process.stdout.strip()
+            TOOL_VERSIONS[tool] = process.stdout.strip()
         except FileNotFoundError:
-            TOOL_VERSIONS[sim] = f"no {tool}"
-    return TOOL_VERSIONS[sim]
+            TOOL_VERSIONS[tool] = f"no {tool}"
+    return TOOL_VERSIONS[tool]
 
 
 def model_key(run):
     """Name and hash of a compiled model: the build commands, the tool and every input file."""
     digest = hashlib.sha256()
     digest.update(json.dumps(model_command(run, "MODEL")).encode())
-    digest.update(tool_version(run["sim"]).encode())
-    if run["sim"] == "verilator":
-        digest.update(VERILATOR_OPT_FAST.encode())
+    digest.update(tool_version("poppy").encode())
+    digest.update(record_source(run).encode() + Path(__file__).read_bytes())
+    if run["coverage"]:
+        digest.update((tool_version("verilator") + VERILATOR_OPT_FAST).encode())
     inputs = list(run["sources"])
     for folder in run["includes"]:
         inputs += sorted(str(f) for f in Path(folder).rglob("*") if f.is_file())
@@ -263,19 +369,20 @@ def build_model(run, models, jobs, timeout):
         # make of a make -j recipe would otherwise join its job server
         env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
         make = ["make", "-j", str(jobs), "-C", str(model_dir), "-f", "Vtop.mk", "VM_TRACE=0"]
-        if run["sim"] == "verilator":
-            make.append(f"OPT_FAST={VERILATOR_OPT_FAST}")
+        replay_make = make[:4] + [str(model_dir / "replay")] + make[5:]
+        replay_make += [f"OPT_FAST={VERILATOR_OPT_FAST}"] if run["coverage"] else []
+        (model_dir / "record.sv").write_text(record_source(run))
+        steps = [lambda: model_command(run, model_dir), lambda: make,
+                 lambda: replay_command(run, model_dir), lambda: replay_make]
         with open(log, "w") as handle:
-            for command in (model_command(run, model_dir), make):
+            for step in steps:
+                command = step()
                 handle.write(shlex.join(command) + "\n")
                 handle.flush()
                 try:
                     process = subprocess.run(command, cwd=model_dir, env=env, stdout=handle,
                                              stderr=subprocess.STDOUT, timeout=timeout)
-                except subprocess.TimeoutExpired:
-                    return model_dir, f"build timed out after {timeout:.0f} s, see {log}", (
-                        time.monotonic() - start), True
-                except FileNotFoundError as error:
+                except (subprocess.TimeoutExpired, FileNotFoundError) as error:
                     return model_dir, f"build failed: {error}", time.monotonic() - start, True
                 if process.returncode != 0:
                     return model_dir, f"build failed, see {log}", time.monotonic() - start, True
@@ -286,33 +393,38 @@ def build_model(run, models, jobs, timeout):
     return model_dir, "", time.monotonic() - start, True
 
 
-def run_model(run, model_dir, build_dir, results_xml, log):
+def model_plusargs(run):
     plusargs = [f"+{p}" for p in run["plusargs"]]
     plusargs += [f"+verilator+seed+{run['seed']}"]
-    plusargs += ["+verilator+rand+reset+2" if run["random_init"] else "+verilator+rand+reset+0"]
+    return plusargs + ["+verilator+rand+reset+2" if run["random_init"] else "+verilator+rand+reset+0"]
+
+
+def replay(run, model_dir, build_dir):
+    record = build_dir / "record.txt"
+    cycles = len(record.read_text().splitlines()) if record.exists() else 0
+    if not cycles:
+        return [f"{run['name']}: no cycles were recorded for the replay"]
+    log = build_dir / "replay.log"
+    command = [str(model_dir / "replay" / "replay_tb")] + model_plusargs(run)
+    returncode = run_logged(command, build_dir, None, log, run["timeout"])
+    if returncode != 0 or f"replay: {cycles} cycles" not in log.read_text():
+        return [f"replay of {cycles} cycles: simulator exited with {returncode}, see {log}"]
+    record.unlink()
+    return []
+
+
+def run_model(run, model_dir, build_dir, results_xml, log):
     env = cocotb_env(run, build_dir, results_xml)
     env.setdefault("COCOTB_TRUST_INERTIAL_WRITES", "1")
-    command = [str(model_dir / run["toplevel"])] + plusargs
-    with open(log, "w") as handle:
-        handle.write(shlex.join(command) + "\n")
-        handle.flush()
-        process = subprocess.run(
-            command,
-            cwd=build_dir,
-            env=env,
-            stdout=handle,
-            stderr=subprocess.STDOUT,
-            timeout=run["timeout"],
-        )
-    return process.returncode
+    command = [str(model_dir / run["toplevel"])] + model_plusargs(run)
+    return run_logged(command, build_dir, env, log, run["timeout"])
 
 
 def execute(run, build_dir, model=None):
     build_dir = Path(build_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
     results_xml = build_dir / "results.xml"
-    if results_xml.exists():
-        results_xml.unlink()
+    results_xml.unlink(missing_ok=True)
     log = build_dir / "sim.log"
     module_file = Path(run["test_dir"]) / (run["module"] + ".py")
     if not module_file.exists():
@@ -337,18 +449,19 @@ def execute(run, build_dir, model=None):
         return 0, 1, [f"{run['name']} timed out after {run['timeout']} s"], time.monotonic() - start
     except FileNotFoundError as error:
         return 0, 1, [f"{run['name']}: {error}"], time.monotonic() - start
-    elapsed = time.monotonic() - start
     passed, failed, failures = judge(
         results_xml, run["module"], expected_tests(module_file), returncode, log
     )
-    return passed, failed, failures, elapsed
+    if run["sim"] == "compiled":
+        notes = replay(run, model_dir, build_dir)
+        failed, failures = failed + len(notes), failures + notes
+    return passed, failed, failures, time.monotonic() - start
 
 
 def make_run(name, test_dir, options):
-    sources, includes, defines = [], [], {}
-    for item in options.get("defines", []):
-        key, _, value = item.partition("=")
-        defines[key] = value if value else "1"
+    sources, includes = [], []
+    defines = {key: value or "1" for key, _, value in
+               (item.partition("=") for item in options.get("defines", []))}
     for filelist in options.get("filelists", []):
         read_filelist(filelist, sources, includes, defines)
     for source in options.get("sources", []):
@@ -358,14 +471,8 @@ def make_run(name, test_dir, options):
         if str(path.resolve()) not in sources:
             sources.append(str(path.resolve()))
     includes += [str((REPO / d).resolve()) for d in options.get("includes", [])]
-    parameters = {}
-    for item in options.get("parameters", []):
-        key, _, value = item.partition("=")
-        parameters[key] = value
-    env = {}
-    for item in options.get("env", []):
-        key, _, value = item.partition("=")
-        env[key] = value
+    parameters = dict(item.partition("=")[::2] for item in options.get("parameters", []))
+    env = dict(item.partition("=")[::2] for item in options.get("env", []))
     return {
         "name": name,
         "module": options["module"],
@@ -425,9 +532,7 @@ def run_pytest(folder, build_dir):
     report = build_dir / "pytest.xml"
     report.unlink(missing_ok=True)
     env = dict(os.environ)
-    env["PYTHONPATH"] = os.pathsep.join(
-        [str(REPO / "dv" / "model")] + ([env["PYTHONPATH"]] if env.get("PYTHONPATH") else [])
-    )
+    env["PYTHONPATH"] = os.pathsep.join(filter(None, [str(REPO / "dv" / "model"), env.get("PYTHONPATH")]))
     start = time.monotonic()
     with open(build_dir / "pytest.log", "w") as handle:
         process = subprocess.run(
@@ -435,27 +540,7 @@ def run_pytest(folder, build_dir):
              f"--junitxml={report}", str(folder)],
             cwd=REPO, env=env, stdout=handle, stderr=subprocess.STDOUT,
         )
-    elapsed = time.monotonic() - start
-    failures = []
-    passed = failed = 0
-    if report.exists():
-        for case in ET.parse(report).getroot().iter("testcase"):
-            name = f"{case.get('classname')}.{case.get('name')}"
-            if case.find("failure") is not None or case.find("error") is not None:
-                failed += 1
-                failures.append(f"{name} failed")
-            elif case.find("skipped") is not None:
-                failed += 1
-                failures.append(f"{name} was skipped")
-            else:
-                passed += 1
-    if process.returncode not in (0,) and failed == 0:
-        failed += 1
-        failures.append(f"pytest exited with {process.returncode}")
-    if passed + failed == 0:
-        failed += 1
-        failures.append(f"no model tests found in {folder}")
-    return passed, failed, failures, elapsed
+    return (*judge(report, "model", [], process.returncode, None), time.monotonic() - start)
 
 
 def report(name, sim, result, log):
@@ -466,52 +551,6 @@ def report(name, sim, result, log):
     if failed and log is not None:
         lines.append(f"  log: {log}")
     print("\n".join(lines), flush=True)
-
-
-def schedule(tasks, workers):
-    """Run (function, argument, index of the task it waits for) on a few threads.
-
-    A free thread takes the first task in the list whose predecessor has ended,
-    so that the list order decides and no thread waits while another task could run.
-    """
-    condition = threading.Condition()
-    started = [False] * len(tasks)
-    ended = [False] * len(tasks)
-    results = [None] * len(tasks)
-
-    def take():
-        for index, (_, _, after) in enumerate(tasks):
-            if not started[index] and (after is None or ended[after]):
-                started[index] = True
-                return index
-        return None
-
-    def worker():
-        while True:
-            with condition:
-                index = take()
-                while index is None:
-                    if all(started):
-                        return
-                    condition.wait()
-                    index = take()
-            function, argument, _ = tasks[index]
-            try:
-                results[index] = function(argument)
-            except Exception as error:  # a crash counts as a failure, never as nothing
-                print(f"FAIL internal error: {error!r}", flush=True)
-                results[index] = (0, 1, [repr(error)], 0.0)
-            finally:
-                with condition:
-                    ended[index] = True
-                    condition.notify_all()
-
-    threads = [threading.Thread(target=worker) for _ in range(max(1, workers))]
-    for thread in threads:
-        thread.start()
-    for thread in threads:
-        thread.join()
-    return results
 
 
 def main():
@@ -535,16 +574,14 @@ def main():
     parser.add_argument(
         "--random-init", default="", metavar="MODULE", help="registers of MODULE start random"
     )
-    parser.add_argument("--sim", choices=("compiled", "event", "verilator"), default="compiled")
-    parser.add_argument("--coverage", action="store_true", help="Verilator line and branch coverage")
+    parser.add_argument("--sim", choices=("compiled", "event"), default="compiled")
+    parser.add_argument("--coverage", action="store_true", help="replay on Verilator with coverage")
     parser.add_argument("--build", required=True, help="build folder")
     parser.add_argument("--models", default=os.environ.get("SIM_MODELS"),
                         help="folder of the compiled models (default $SIM_MODELS, else BUILD/models)")
     parser.add_argument("--build-jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="compile jobs of one model build (default: the usable cores)")
     args = parser.parse_args()
-    if args.coverage and args.sim != "verilator":
-        parser.error("--coverage needs --sim verilator")
 
     # (name, run or None, build folder, failure note)
     jobs = []
@@ -564,21 +601,9 @@ def main():
     else:
         if not args.module or not args.toplevel:
             parser.error("give --suite, --ini, or --module and --toplevel")
-        options = {
-            "module": args.module,
-            "toplevel": args.toplevel,
-            "filelists": args.filelists,
-            "sources": args.sources,
-            "includes": args.includes,
-            "defines": args.define,
-            "parameters": args.parameters,
-            "plusargs": args.plusargs,
-            "seed": args.seed if args.seed is not None else DEFAULT_SEED,
-            "timeout": args.timeout,
-            "random_init": args.random_init,
-            "coverage": args.coverage,
-            "sim": args.sim,
-        }
+        options = {key: getattr(args, key) for key in ("module", "toplevel", "filelists", "sources",
+                   "includes", "parameters", "plusargs", "timeout", "random_init", "coverage", "sim")}
+        options.update(defines=args.define, seed=DEFAULT_SEED if args.seed is None else args.seed)
         jobs.append((args.module, make_run(args.module, args.test_dir, options), Path(args.build), ""))
     if not jobs and not args.pytest:
         print("no runs")
@@ -586,27 +611,28 @@ def main():
         return 1
 
     models = Path(args.models or Path(args.build) / "models").resolve()
-    built = {}
 
     def build(run):
         result = build_model(run, models, args.build_jobs, DEFAULT_TIMEOUT)
         model_dir, note, seconds, fresh = result
-        built[model_dir.name] = result
         words = " ".join(f"{k}={v}" for k, v in run["defines"].items())
         action = "built" if fresh else "reused"
         state = f"FAIL {note}" if note else f"{action} in {seconds:.1f} s"
         print(f"model {run['toplevel']} ({run['sim']}{', ' + words if words else ''}): {state}",
               flush=True)
-        return None
+        return result
 
     def work(job):
         name, run, build_dir, note = job
-        if run is None:
-            result = (0, 1, [note], 0.0)
-            report(name, args.sim, result, None)
-            return result
-        result = execute(run, build_dir, built.get(run.get("model")))
-        report(name, run["sim"], result, Path(build_dir).resolve() / "sim.log")
+        try:
+            if run is None:
+                result = (0, 1, [note], 0.0)
+            else:
+                model = builds[run["model"]].result() if "model" in run else None
+                result = execute(run, build_dir, model)
+        except Exception as error:  # a crash counts as a failure, never as nothing
+            result = (0, 1, [f"internal error: {error!r}"], 0.0)
+        report(name, run["sim"] if run else args.sim, result, Path(build_dir).resolve() / "sim.log")
         return result
 
     def pytest():
@@ -614,23 +640,17 @@ def main():
         report("model", "pytest", result, Path(args.build).resolve() / "model" / "pytest.log")
         return result
 
-    # every model first, in the order of first use, then the runs in the listed order
-    tasks, builds = [], {}
-    for job in jobs:
-        run = job[1]
-        if run is None or run["sim"] == "event":
-            continue
-        run["model"] = model_key(run)
-        if run["model"] not in builds:
-            builds[run["model"]] = len(tasks)
-            tasks.append((build, run, None))
-    if args.pytest:
-        tasks.append((lambda _: pytest(), None, None))
-    for job in jobs:
-        run = job[1]
-        after = builds.get(run.get("model")) if run is not None else None
-        tasks.append((work, job, after))
-    results = [r for r in schedule(tasks, args.jobs) if r is not None]
+    # Every model is taken before any run, in the order of first use, so that a run that waits
+    # for its model never holds back a build. The runs then start in the listed order.
+    builds = {}
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for run in (job[1] for job in jobs if job[1] is not None and job[1]["sim"] != "event"):
+            run["model"] = model_key(run)
+            if run["model"] not in builds:
+                builds[run["model"]] = pool.submit(build, run)
+        tasks = [pool.submit(pytest)] if args.pytest else []
+        tasks += [pool.submit(work, job) for job in jobs]
+        results = [task.result() for task in tasks]
     total_passed = sum(r[0] for r in results)
     total_failed = sum(r[1] for r in results)
     print(f"{total_passed} passed, {total_failed} failed")

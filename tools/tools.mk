@@ -1,9 +1,8 @@
 # team tools behind the neutral names that the Makefile uses
 
-# simulator: cocotb runs, judged by results.xml
+# simulator: cocotb runs, judged by results.xml and their replay
 SIM ?= compiled
 SIM_RUN = $(PYTHON) tools/cocotb_run.py --sim $(SIM)
-COVERAGE_RUN = $(PYTHON) tools/cocotb_run.py --sim verilator --coverage
 
 # elaboration with chip rules: latches, loops, undriven and multiply driven nets
 ELAB_CHECK = gatesyn lint --rules chip --no-latches
