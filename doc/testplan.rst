@@ -338,3 +338,259 @@ Cover point conditions
 The SNR penalty targets are measured on the two models by ``make sweep`` and
 the model tests, and the ordering and commit invariants are proved by
 ``make formal``. Neither is counted here.
+
+2x2 MIMO equalizer
+------------------
+
+The equalizer is verified against the bit-exact model in
+``dv/model/eqmodel``, which follows ``equalizer_specification.rst``. Every
+top-level test drives the samples and the APB port of ``nc_eq_top``, compares
+each output beat and the cycle in which it leaves with the model, and
+compares register reads and captured taps with the model's values. The error
+unit has a testbench of its own (``dv/tests/unit/eq_err``). All tests run on
+fixed seeds under ``make test``, at 128 or 8 lanes as their ``runs.ini``
+lists them.
+
+The equalizer's cover points are ``cover property`` statements and the bins
+of one covergroup in ``dv/coverage/nc_eq_cover.sv``, bound into
+``nc_eq_top`` in the coverage build only. They are sampled and checked as
+Neath-CPR's are, in the equalizer's run of ``make coverage``, and their
+waivers are rows of ``dv/coverage/eq_cover_waivers.csv``. A point that names
+a command, a commit or a flag counts the cycle in which the register or tap
+unit acts on it.
+
+Datapath
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - item
+     - tests
+     - cover points
+   * - 16-QAM through rotation, DGD, phase noise, a 200 MHz offset and ASE,
+       CMA then DD, bit-exact to the model
+     - ``test_eq_stream.test_qam16_channel``
+     - ``cg_update.cp_mode``
+   * - fixed latency and outputs that do not depend on where the gaps fall,
+       gaps of one cycle and gaps longer than ``D_ADAPT``
+     - ``test_eq_stream.test_random_gaps``,
+       ``test_eq_stream.test_gap_patterns``,
+       ``test_eq_paths.test_gap_lengths``,
+       ``test_eq_modes.test_mode_changes_with_gaps``
+     - ``c_gap_one``, ``c_gap_long``
+   * - output saturation on each polarization, counted apart
+     - ``test_eq_corner.test_saturated_and_zero_input``,
+       ``test_eq_stream.test_saturation_per_polarization``,
+       ``test_eq_paths.test_output_saturation_y_alone``,
+       ``test_eq_registers.test_counters_under_traffic``
+     - ``c_output_saturated_x``, ``c_output_saturated_y``
+
+Adaptation
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - item
+     - tests
+     - cover points
+   * - CMA, RDE and DD in every format, mode and step size changed together
+       under traffic
+     - ``test_eq_paths.test_modes_and_formats``,
+       ``test_eq_modes.test_mode_changes_full_rate``,
+       ``test_eq_modes.test_mode_changes_with_gaps``,
+       ``test_eq_corner.test_dd_formats``,
+       ``test_eq_err.test_every_mode_and_format``
+     - ``cg_update.cp_format``, ``cg_update.x_mode_format``
+   * - carrier search window ``N`` = 0 and 7 in DD
+     - ``test_eq_corner.test_dd_formats``,
+       ``test_eq_err.test_random_settings_and_gaps``
+     - ``c_dd_car_n_zero``, ``c_dd_car_n_seven``
+   * - leak and freeze
+     - ``test_eq_los.test_zero_input_with_leak``,
+       ``test_eq_taps.test_full_scale_taps``,
+       ``test_eq_stream.test_gap_patterns``
+     - ``c_update_leak``, ``c_update_frozen``
+   * - accumulator saturation, and an orthogonal restart of saturated taps
+     - ``test_eq_corner.test_tap_saturation``
+     - ``c_acc_saturated``
+   * - frequency estimate written on each polarization, held, and written
+       in the cycle in which an update writes it
+     - ``test_eq_modes.test_frequency_hold_and_write``,
+       ``test_eq_registers.test_frequency_strobes``,
+       ``test_eq_err.test_write_meets_update``,
+       ``test_eq_err.test_frequency_ramp``
+     - ``c_freq_write_x``, ``c_freq_write_y``, ``c_freq_held``,
+       ``c_freq_write_meets_update``
+   * - loss of signal entered and left on each polarization alone and on
+       both, updates suspended and the taps kept
+     - ``test_eq_paths.test_loss_of_signal_each_polarization``,
+       ``test_eq_los.test_zero_input_with_leak``,
+       ``test_eq_los.test_one_polarization_lost``
+     - ``c_los_x_enter``, ``c_los_x_leave``, ``c_los_y_enter``,
+       ``c_los_y_leave``, ``c_los_both``
+
+Tap commands
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - item
+     - tests
+     - cover points
+   * - load, capture, centre and orthogonal restart under traffic, with the
+       snapshot checked after each
+     - ``test_eq_taps.test_tap_commands_under_traffic``
+     - ``c_cmd_load``, ``c_cmd_capture``, ``c_cmd_centre``, ``c_cmd_ortho``
+   * - each command in the cycle in which an update lands
+     - ``test_eq_taps.test_command_meets_update``
+     - ``c_load_meets_update``, ``c_capture_meets_update``,
+       ``c_centre_meets_update``, ``c_ortho_meets_update``
+   * - updates discarded after a load, centre or orthogonal restart, on every
+       cycle offset around a burst, and a command inside the window
+     - ``test_eq_corner.test_command_offsets``,
+       ``test_eq_meets.test_command_in_discard_window``,
+       ``test_eq_taps.test_command_meets_update``
+     - ``c_update_discarded``, ``c_replace_in_window``,
+       ``c_capture_in_window``
+   * - a command and a commit as close as two transfers allow, in either
+       order
+     - ``test_eq_meets.test_command_beside_commit``
+     - ``c_commit_after_cmd``, ``c_cmd_after_commit``
+
+Commits and registers
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - item
+     - tests
+     - cover points
+   * - commit refused inside the hold, also in its last cycle, and the first
+       commit accepted after it
+     - ``test_eq_registers.test_commit_hold``,
+       ``test_eq_meets.test_refusal_then_first_accepted``,
+       ``test_eq_corner.test_refusals_under_traffic``
+     - ``c_commit_refused``, ``c_commit_refused_last``,
+       ``c_commit_after_hold``
+   * - unmapped and misaligned addresses, writes to read-only registers and
+       reserved codes
+     - ``test_eq_registers.test_access_types``,
+       ``test_eq_corner.test_refusals_under_traffic``
+     - ``c_apb_unmapped``, ``c_apb_read_only_write``,
+       ``c_apb_reserved_code``
+   * - a counter clear in the cycle in which a beat or a saturation is
+       counted, and a write of 1 to ERRORS in the cycle in which its flag is
+       set
+     - ``test_eq_meets.test_clear_meets_count``,
+       ``test_eq_meets.test_clear_meets_saturation``
+     - ``c_clear_with_beat``, ``c_clear_with_saturation``,
+       ``c_errors_write_with_flag``
+
+Reset
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - item
+     - tests
+     - cover points
+   * - reset in mid-traffic, with a transfer and a beat in the first cycle
+       after it
+     - ``test_eq_reset.test_reset_mid_traffic``,
+       ``test_eq_reset.test_beat_in_first_cycle``,
+       ``test_eq_err.test_reset_mid_traffic``
+     - ``c_reset_in_traffic``, ``c_apb_setup_after_reset``,
+       ``c_beat_after_reset``
+   * - reset from the simulator's random start state
+     - ``test_eq_reset.test_start_state``
+     - none, the run is set apart by its random start state in ``runs.ini``
+
+Equalizer cover point conditions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``TAP_WRITE``, ``D_ADAPT``, ``FREQ_WRITE`` and ``COMMIT_HOLD`` are the
+specification's. An update is formed when a beat reaches the tap unit with
+its bank's ``FREEZE`` clear and without loss of signal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - cover point
+     - condition
+   * - ``cg_update.cp_mode``, ``cg_update.cp_format``,
+       ``cg_update.x_mode_format``
+     - mode, format and their cross of the bank of a formed update
+   * - ``c_update_leak``, ``c_update_frozen``
+     - an update is formed with ``LEAK`` above 0, or a beat reaches the tap
+       unit with ``FREEZE`` set
+   * - ``c_update_discarded``
+     - an update reaches its landing cycle inside the discard window of a
+       command
+   * - ``c_acc_saturated``
+     - an applied update clamps an accumulator
+   * - ``c_dd_car_n_zero``, ``c_dd_car_n_seven``
+     - an update is formed in DD with ``CAR_N`` at 0 or 7
+   * - ``c_cmd_load``, ``c_cmd_capture``, ``c_cmd_centre``, ``c_cmd_ortho``
+     - the command acts, in the cycle after its access
+   * - ``c_load_meets_update``, ``c_capture_meets_update``,
+       ``c_centre_meets_update``, ``c_ortho_meets_update``
+     - the command acts in the cycle in which an update outside any discard
+       window lands
+   * - ``c_replace_in_window``, ``c_capture_in_window``
+     - a load, centre or orthogonal restart, or a capture, acts inside the
+       discard window of an earlier command
+   * - ``c_commit_after_cmd``, ``c_cmd_after_commit``
+     - a commit is accepted in the cycle after a command acts, or a command
+       acts three cycles after an accepted commit. Two transfers are at
+       least two cycles apart, so a command cannot act in the access cycle
+       of a commit.
+   * - ``c_commit_refused``, ``c_commit_refused_last``
+     - a commit request while STATUS.HOLDING is set, or in the last cycle in
+       which it is set (``W + COMMIT_HOLD - 1``)
+   * - ``c_commit_after_hold``
+     - a commit is accepted in the first cycle after STATUS.HOLDING falls
+   * - ``c_freq_write_x``, ``c_freq_write_y``
+     - a FREQ_X or FREQ_Y write sets ``F``
+   * - ``c_freq_write_meets_update``
+     - a FREQ write sets ``F`` in cycle ``e + FREQ_WRITE`` of a beat whose
+       bank has ``FHOLD`` clear
+   * - ``c_freq_held``
+     - a beat enters with ``FHOLD`` set in its bank
+   * - ``c_los_x_enter``, ``c_los_x_leave``, ``c_los_y_enter``,
+       ``c_los_y_leave``
+     - STATUS.LOS_X or LOS_Y rises or falls while the other bit is clear
+   * - ``c_los_both``
+     - STATUS.LOS_X and LOS_Y are both set
+   * - ``c_output_saturated_x``, ``c_output_saturated_y``
+     - an output beat has a clamped symbol on X or on Y
+   * - ``c_gap_one``, ``c_gap_long``
+     - a beat enters after exactly one cycle without a beat, or after more
+       than ``D_ADAPT`` such cycles, with an earlier beat since reset
+   * - ``c_clear_with_beat``
+     - a CTRL.CLEAR write whose access cycle samples an input beat
+   * - ``c_clear_with_saturation``
+     - a CTRL.CLEAR write in the cycle in which SAT_COUNT_X, SAT_COUNT_Y or
+       ACC_SAT_COUNT counts an event
+   * - ``c_errors_write_with_flag``
+     - a write of 1 to ERRORS.ACC_SAT or OUT_SAT in the cycle in which that
+       flag is set by an event
+   * - ``c_apb_unmapped``, ``c_apb_read_only_write``, ``c_apb_reserved_code``
+     - an access phase to an unmapped or misaligned address, a write to a
+       read-only register, or a write of MODE = 3 or of a TAP_CMD code from
+       5 to 7
+   * - ``c_reset_in_traffic``
+     - reset is first sampled while a beat that entered in the last
+       ``TAP_WRITE`` cycles is in flight
+   * - ``c_apb_setup_after_reset``, ``c_beat_after_reset``
+     - a setup phase or a valid input beat in the first cycle after reset

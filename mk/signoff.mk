@@ -8,14 +8,17 @@ EQ_COVERAGE_DIRS ?= $(filter dv/tests/unit/%,$(EQ_TEST_DIRS)) $(filter-out dv/te
 
 .PHONY: coverage formal mutants mutants-draw
 
-# runs alike share one compiled model, also across the runners' processes,
-# and the equalizer is measured on its own files once it has tests
+# Runs alike share one compiled model, also across processes, and the equalizer
+# is measured beside Neath-CPR, because both wait mostly on their model builds.
 coverage:
-	@start=$$(date +%s); status=0; \
-	SIM_MODELS=$(abspath $(BUILD)/coverage/models) $(PYTHON) dv/coverage/run.py --build $(BUILD)/coverage --jobs $(SIGNOFF_JOBS) \
-	  $(COVERAGE_DIRS) || status=$$?; \
-	$(if $(EQ_COVERAGE_DIRS),SIM_MODELS=$(abspath $(BUILD)/coverage/models) $(PYTHON) dv/coverage/run.py --block eq \
-	  --build $(BUILD)/coverage/eq --jobs $(SIGNOFF_JOBS) $(EQ_COVERAGE_DIRS) || status=1;) \
+	@start=$$(date +%s); status=0; mkdir -p $(BUILD)/coverage; \
+	export SIM_MODELS=$(abspath $(BUILD)/coverage/models); \
+	$(PYTHON) dv/coverage/run.py --build $(BUILD)/coverage --jobs $(SIGNOFF_JOBS) $(COVERAGE_DIRS) \
+	  > $(BUILD)/coverage/nc.log 2>&1 & block=$$!; \
+	$(if $(EQ_COVERAGE_DIRS),$(PYTHON) dv/coverage/run.py --block eq --build $(BUILD)/coverage/eq \
+	  --jobs $(SIGNOFF_JOBS) $(EQ_COVERAGE_DIRS) > $(BUILD)/coverage/eq.log 2>&1 || status=1;) \
+	wait $$block || status=1; \
+	cat $(BUILD)/coverage/nc.log $(if $(EQ_COVERAGE_DIRS),$(BUILD)/coverage/eq.log); \
 	echo "coverage: $$(($$(date +%s) - start)) s"; exit $$status
 
 formal:

@@ -17,12 +17,16 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parent.parent
 RUNNER = REPO / "tools" / "cocotb_run.py"
-# The equalizer is measured on its own files and exclusions, and has no cover points.
+# The equalizer is measured on its own files, exclusions and cover points, and its cover
+# points are those of the test plan's equalizer section.
 BLOCKS = {
-    "nc": {"filelist": "nc_top.f", "exclusions": "exclusions.csv", "files": "", "covers": True},
+    "nc": {"filelist": "nc_top.f", "exclusions": "exclusions.csv", "files": "",
+           "cover_source": "nc_cover.sv", "cover_toplevel": "nc_top", "waivers": "cover_waivers.csv"},
     "eq": {"filelist": "nc_eq_top.f", "exclusions": "eq_exclusions.csv", "files": "rtl/nc_eq_",
-           "covers": False},
+           "cover_source": "nc_eq_cover.sv", "cover_toplevel": "nc_eq_top",
+           "waivers": "eq_cover_waivers.csv"},
 }
+EQ_PLAN_TITLE = "\n2x2 MIMO equalizer\n"
 FILELIST = REPO / "rtl" / "nc_top.f"
 EXCLUSIONS = HERE / "exclusions.csv"
 FILE_PREFIX = ""
@@ -30,6 +34,7 @@ COVER_SOURCE = HERE / "nc_cover.sv"
 COVER_TOPLEVEL = "nc_top"
 COVER_WAIVERS = HERE / "cover_waivers.csv"
 TEST_PLAN = REPO / "doc" / "testplan.rst"
+PLAN_PART = "nc"
 GOAL = 90.0
 LANES_DEFINE = "NC_LANES=8"
 
@@ -57,6 +62,9 @@ def collect_runs(folders):
             if other_lane_count(section):
                 print(f"SKIP {Path(folder).name}/{name}: {other_lane_count(section)} is full-size only")
                 continue
+            if section.get("random_init"):
+                print(f"SKIP {Path(folder).name}/{name}: a random start state is not replayed")
+                continue
             defines = sorted(d for d in shlex.split(section.get("defines", ""))
                              if not d.startswith("NC_LANES="))
             key = (str(folder), section.get("module", name), section["toplevel"], tuple(defines),
@@ -73,7 +81,7 @@ def run_command(folder, name, section, work, build_jobs):
     """The runner's command for one runs.ini section, with the cover points bound into nc_top."""
     command = [sys.executable, str(RUNNER), "--module", section.get("module", name),
                "--toplevel", section["toplevel"], "--test-dir", str(Path(folder).resolve()),
-               "--sim", "verilator", "--coverage", "--build", str(work),
+               "--coverage", "--build", str(work),
                "--build-jobs", str(build_jobs)]
     for filelist in shlex.split(section.get("filelists", "")):
         command += ["-f", filelist]
@@ -90,8 +98,6 @@ def run_command(folder, name, section, work, build_jobs):
         command += ["-G", parameter]
     for plusarg in shlex.split(section.get("plusargs", "")):
         command += ["--plusarg", plusarg]
-    if section.get("random_init"):
-        command += ["--random-init", section["random_init"]]
     command += ["--seed", section.get("seed", "1"), "--timeout", section.get("timeout", "1800")]
     env = dict(os.environ)
     for item in shlex.split(section.get("env", "")):
@@ -304,7 +310,8 @@ def read_cover_points(path):
 
 def plan_references():
     """Cover point references and test names of the test plan, in the order they appear."""
-    text = TEST_PLAN.read_text()
+    before, _, after = TEST_PLAN.read_text().partition(EQ_PLAN_TITLE)
+    text = after if PLAN_PART == "eq" else before
     covers = list(dict.fromkeys(re.findall(r"``(c_\w+|cg_\w+(?:\.\w+)*)``", text)))
     tests = list(dict.fromkeys(re.findall(r"``(test_\w+\.test_\w+)``", text)))
     return covers, tests
@@ -412,10 +419,14 @@ def main():
     parser.add_argument("--block", choices=sorted(BLOCKS), default="nc", help="files to measure")
     args = parser.parse_args()
     block = BLOCKS[args.block]
-    global FILELIST, EXCLUSIONS, FILE_PREFIX
+    global FILELIST, EXCLUSIONS, FILE_PREFIX, COVER_SOURCE, COVER_TOPLEVEL, COVER_WAIVERS, PLAN_PART
     FILELIST = REPO / "rtl" / block["filelist"]
     EXCLUSIONS = HERE / block["exclusions"]
     FILE_PREFIX = block["files"]
+    COVER_SOURCE = HERE / block["cover_source"]
+    COVER_TOPLEVEL = block["cover_toplevel"]
+    COVER_WAIVERS = HERE / block["waivers"]
+    PLAN_PART = args.block
 
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
@@ -427,9 +438,11 @@ def main():
     else:
         jobs = collect_runs(args.folders)
         with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            # runs alike share one model, and the different models may all build at once
-            models = {(section["toplevel"], section.get("defines", "")) for _, name, section in jobs
-                      if name is not None}
+            # Runs alike share one model, and the first run of each model starts first, so that
+            # the models build at once rather than every job waiting on the first one's lock.
+            models = {(section["toplevel"], section.get("defines", "")): (folder, name, section)
+                      for folder, name, section in reversed(jobs) if name is not None}
+            jobs = list(models.values()) + [job for job in jobs if job not in models.values()]
             build_jobs = max(1, args.jobs // max(1, min(args.jobs, len(models))))
             results = list(pool.map(lambda job: run_one(job, build, args.timeout, build_jobs), jobs))
         data = []
@@ -450,10 +463,7 @@ def main():
     subprocess.run(["verilator_coverage", "--annotate", str(build / "annotated"), str(merged)],
                    check=True, capture_output=True)
     failures += report(read_points(merged), build)
-    if block["covers"]:
-        failures += report_covers(read_cover_points(merged), build)
-    else:
-        print("\ncover points: none, the block has no test plan")
+    failures += report_covers(read_cover_points(merged), build)
 
     print(f"\ncoverage: {len(data)} runs merged in {time.monotonic() - start:.0f} s, goal {GOAL:.0f}%")
     for failure in failures:
