@@ -30,13 +30,18 @@ EQ_SYNTH_UNITS ?= nc_eq_fir nc_eq_taps nc_eq_csr nc_eq_err nc_eq_grad
 SYNTH_KEEP_nc_eq_fir = nc_eq_fir_lane
 synth_words = $(if $(filter $(1),$(EQ_SYNTH_UNITS)),-f $(EQ_FILELIST),$(RTL_WORDS))
 
+# sources of one layout unit, by its prefix
+unit_words = $(if $(filter nc_eq_%,$(1)),-f $(EQ_FILELIST),$(RTL_WORDS))
+
 SYNTH_ALL_UNITS = $(SYNTH_UNITS) $(EQ_SYNTH_UNITS)
 SYNTH_BORDER_UNITS = $(foreach unit,$(SYNTH_ALL_UNITS),$(if $(SYNTH_KEEP_$(unit)),$(unit)))
 
 # layout size and units
 PNR_LANES = 8
 PNR_DIR = $(BUILD)/pnr
-PNR_UNITS ?= nc_csr nc_polar nc_fot nc_metric_cell nc_metric_lane nc_window nc_unwrap nc_out
+NC_PNR_UNITS = nc_csr nc_polar nc_fot nc_metric_cell nc_metric_lane nc_window nc_unwrap nc_out
+EQ_PNR_UNITS = nc_eq_csr nc_eq_taps nc_eq_grad nc_eq_fir nc_eq_err
+PNR_UNITS ?= $(NC_PNR_UNITS) $(EQ_PNR_UNITS)
 PNR_JOBS ?= $(JOBS)
 
 # asap7 slow corner, macros last
@@ -172,10 +177,11 @@ pnr-report:
 
 pnr-%:
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
-	@SYNTH_STAGES=$(CURDIR)/$(PNR_DIR)/$*/stages $(PNR_SYNTH) $* $(PNR_LANES) $(PNR_DIR)/$*/synth $(RTL_WORDS)
+	@SYNTH_STAGES=$(abspath $(PNR_DIR))/$*/stages $(PNR_SYNTH) $* $(PNR_LANES) $(PNR_DIR)/$*/synth \
+	  $(call unit_words,$*)
 	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$* \
-	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* NUM_CORES=$(PNR_JOBS) \
-	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/$*/synth/$*.v $(PNR_FLOW_VARS) finish \
+	  WORK_HOME=$(abspath $(PNR_DIR))/$* NUM_CORES=$(PNR_JOBS) \
+	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR))/$*/synth/$*.v $(PNR_FLOW_VARS) finish \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
 
 # Equivalence of each routed netlist with the RTL at the layout size. The
@@ -195,7 +201,7 @@ equiv:
 	@failed=0; \
 	$(foreach unit,$(PNR_UNITS), \
 	  $(EQUIV_UNIT) $(unit) $(PNR_LANES) $(call PNR_NETLIST,$(unit)) $(PNR_DIR)/$(unit)/stages \
-	    $(EQUIV_DIR)/$(unit) $(RTL_WORDS) >> $(EQUIV_DIR)/summary.txt || failed=$$((failed + 1)); \
+	    $(EQUIV_DIR)/$(unit) $(call unit_words,$(unit)) >> $(EQUIV_DIR)/summary.txt || failed=$$((failed + 1)); \
 	  tail -1 $(EQUIV_DIR)/summary.txt;) \
 	column -t $(EQUIV_DIR)/summary.txt; \
 	echo "equiv: $$failed of $(words $(PNR_UNITS)) failed"; \
@@ -204,7 +210,8 @@ equiv:
 equiv-%:
 	@mkdir -p $(EQUIV_DIR)
 	@echo "unit cells result seconds"
-	@$(EQUIV_UNIT) $* $(PNR_LANES) $(call PNR_NETLIST,$*) $(PNR_DIR)/$*/stages $(EQUIV_DIR)/$* $(RTL_WORDS)
+	@$(EQUIV_UNIT) $* $(PNR_LANES) $(call PNR_NETLIST,$*) $(PNR_DIR)/$*/stages $(EQUIV_DIR)/$* \
+	  $(call unit_words,$*)
 
 # The synthesized top at 8 lanes in a plain testbench, from X and against the
 # model. The metric's lanes and cells stay modules of their own, as in make
@@ -228,8 +235,24 @@ define GLS_RUN
 @$(GLS_CHECK) --stimulus $(1)/stimulus.txt --output $(1)/outputs.txt
 endef
 
-.PHONY: gls gls-rtl
-gls:
+# The equalizer's top runs in a testbench of its own, one line of stimulus a
+# cycle, and its filter lanes stay modules as in make synth.
+EQ_GLS_NETLIST ?=
+EQ_GLS_TB = dv/tests/gate/tb_eq_gate.sv
+EQ_GLS_STIMULUS = $(PYTHON) dv/tests/gate/eq_gate_stimulus.py --lanes $(GLS_LANES)
+EQ_GLS_CHECK = $(PYTHON) dv/tests/gate/eq_gate_check.py --lanes $(GLS_LANES)
+
+define EQ_GLS_RUN
+@$(EQ_GLS_STIMULUS) --out $(1)/stimulus.txt
+@GATE_TOP=tb_eq_gate GATE_CELLS="$(3)" GATE_DEFINES="NC_LANES=$(GLS_LANES)" $(GATE_SIM) $(1)/stimulus.txt \
+  $(1)/outputs.txt $(2) $(EQ_GLS_TB)
+@$(EQ_GLS_CHECK) --stimulus $(1)/stimulus.txt --output $(1)/outputs.txt
+endef
+
+.PHONY: gls gls-nc gls-rtl gls-eq gls-eq-rtl
+gls: gls-nc gls-eq
+
+gls-nc:
 	@rm -rf $(GLS_DIR)/run && mkdir -p $(GLS_DIR)/run
 ifeq ($(GLS_NETLIST),)
 	@SYNTH_KEEP="$(SYNTH_KEEP_nc_metric)" $(SYNTH_UNIT) $(TOP) $(GLS_LANES) $(GLS_DIR)/synth $(RTL_WORDS)
@@ -241,6 +264,19 @@ endif
 gls-rtl:
 	@rm -rf $(GLS_DIR)/rtl && mkdir -p $(GLS_DIR)/rtl
 	$(call GLS_RUN,$(GLS_DIR)/rtl,$(RTL_WORDS),)
+
+gls-eq:
+	@rm -rf $(GLS_DIR)/eq_run && mkdir -p $(GLS_DIR)/eq_run
+ifeq ($(EQ_GLS_NETLIST),)
+	@SYNTH_KEEP="$(SYNTH_KEEP_nc_eq_fir)" $(SYNTH_UNIT) $(EQ_TOP) $(GLS_LANES) $(GLS_DIR)/eq_synth -f $(EQ_FILELIST)
+	$(call EQ_GLS_RUN,$(GLS_DIR)/eq_run,$(GLS_DIR)/eq_synth/$(EQ_TOP).v $(GLS_MACROS),$(GLS_CELLS))
+else
+	$(call EQ_GLS_RUN,$(GLS_DIR)/eq_run,$(EQ_GLS_NETLIST) $(GLS_MACROS),$(GLS_CELLS))
+endif
+
+gls-eq-rtl:
+	@rm -rf $(GLS_DIR)/eq_rtl && mkdir -p $(GLS_DIR)/eq_rtl
+	$(call EQ_GLS_RUN,$(GLS_DIR)/eq_rtl,-f $(EQ_FILELIST),)
 
 versions:
 	@$(TOOL_VERSIONS)

@@ -12,14 +12,18 @@ proof or surviving mutant. The make rules are in ``mk/signoff.mk``, which the
 Coverage
 --------
 
-``dv/coverage/run.py`` builds every run of the ``runs.ini`` files of
-``dv/tests/unit/*`` and ``dv/tests/top`` on Verilator with line and branch
-coverage, through the cocotb runner's coverage mode. All runs are built at
-8 lanes, because the lines and branches are the same at every lane count and
-the full-size build is far slower. Runs that then differ only in their lane
-count are taken once. The coverage files are merged, annotated sources are
-written to ``build/coverage/annotated`` and the missed lines and branches of
-each file to ``build/coverage/missed.txt``.
+``dv/coverage/run.py`` makes every run of the ``runs.ini`` files of
+``dv/tests/unit/*`` and ``dv/tests/top`` through the cocotb runner's coverage
+mode, which replays each run's recorded ports on Verilator with line and
+branch coverage. All runs are built at 8 lanes, because the lines and
+branches are the same at every lane count and the full-size build is far
+slower. Runs that then differ only in their lane count are taken once. Runs
+that start from a random state (``random_init``) are left out, because that
+state cannot be replayed on another simulator. Leaving them out loses one
+branch, the magnitude clamp of ``nc_cordic``, which no other run reaches. The
+coverage files are merged, annotated sources are written to
+``build/coverage/annotated`` and the missed lines and branches of each file
+to ``build/coverage/missed.txt``.
 
 Every RTL file with a module must reach 90% of its lines and 90% of its
 branches. A file with logic but no coverage points fails as not instrumented,
@@ -40,14 +44,16 @@ does not exist. A point that no test can reach is listed with its reason in
 ``dv/coverage/cover_waivers.csv``, and a waiver whose point is hit fails as
 stale.
 
-The equalizer is measured by a second call, ``run.py --block eq``, on its own
-file list (``rtl/nc_eq_top.f``) and its own folders (``dv/tests/eq_top`` and
-``dv/tests/unit/eq_err``), at 8 lanes into ``build/coverage/eq``. The same 90%
-of lines and branches holds for every ``rtl/nc_eq_*.sv`` file with a module,
+The equalizer is measured by a second call, ``run.py --block eq``, which runs
+beside the first, on its own file list (``rtl/nc_eq_top.f``) and its own
+folders (``dv/tests/eq_top`` and ``dv/tests/unit/eq_err``), at 8 lanes into
+``build/coverage/eq``. The same 90% of lines and branches holds for every ``rtl/nc_eq_*.sv`` file with a module,
 and its exclusions are rows of ``dv/coverage/eq_exclusions.csv``. Runs that
 set a lane count other than 8 in their environment (``test_eq_err_full``) are
-left out of it, and run in ``make test`` only. The equalizer has no test plan
-of cover points yet.
+left out of it, and run in ``make test`` only. Its cover points are those of
+the test plan's equalizer section, in ``dv/coverage/nc_eq_cover.sv`` bound
+into ``nc_eq_top``, checked by the same rules, and their waivers are rows of
+``dv/coverage/eq_cover_waivers.csv``.
 
 Formal proofs
 -------------
@@ -146,7 +152,7 @@ line, old and new text, class (control or data) and the test that should
 catch it. They are deliberate test bugs and never a fix. ``draw.py`` draws
 the lines with ``shuf`` and the committed ``random_source.bin`` from the
 lines of committed RTL files that no earlier draw covered (a line counts as
-covered when its text was in the file at an earlier draw), and gives each draw its
+covered when its text, spacing aside, was in the file at an earlier draw), and gives each draw its
 share of 30 mutants in proportion to the mutable lines of its files, half in
 control logic (valid, tag, bank, epoch, commit, counters, pointers and state)
 and half in datapath arithmetic. Packages and generated tables are not drawn
@@ -180,7 +186,9 @@ is picked from this fixed list of operators:
 
 The table only grows. ``make mutants-draw`` adds the share of RTL lines
 committed since the last draw, and a row leaves only if it no longer builds
-or its line is gone. The id of a row that left is never given out again.
+or its line is gone. A row's line is found by its number, or else by its old
+text wherever that occurs exactly once in the file, spacing aside, so a line
+that only moved keeps its row. The id of a row that left is never given out again.
 
 ``dv/mutants/run.py`` copies the RTL into ``build/mutants/<id>/rtl``, writes
 the fault into the copy and runs the row's test module at 8 lanes with the
@@ -218,6 +226,13 @@ Each unit's die, pins, hold margin and port clock insertion are set in
 ``syn/units/<unit>.mk``, which ``config.mk`` includes. The SDC is the same
 for every unit, so the ports of the inner units carry the same 20% input and
 output budgets as the top's ports.
+
+The equalizer is laid out beside it in the same way, from the same
+configuration and SDC, with its units read from ``rtl/nc_eq_top.f``:
+``nc_eq_csr``, ``nc_eq_taps``, ``nc_eq_grad``, ``nc_eq_fir`` and
+``nc_eq_err``. The delay-line RAMs of ``nc_eq_grad`` and ``nc_eq_err`` are
+``fakeregfile_64x64`` macros, as in ``nc_out``. The units of the two blocks
+are listed in ``NC_PNR_UNITS`` and ``EQ_PNR_UNITS`` of the Makefile.
 
 The ports are timed against a virtual clock that stands for the
 neighbouring registers on the same clock tree, so its insertion should match
@@ -307,6 +322,27 @@ gaps on both polarizations and one immediate commit to pMAP with N = 15 must
 then match the model bit for bit, with epochs 0 and 1 on both outputs.
 ``make gls-rtl`` runs the same testbench on the RTL.
 
+``make gls`` then synthesizes the equalizer's 8-lane top, with the filter's
+lane kept as a module, and runs it from X in its own testbench
+``dv/tests/gate/tb_eq_gate.sv``. ``eq_gate_stimulus.py`` writes the inputs of
+every cycle, and ``eq_gate_check.py`` runs the same inputs through the
+bit-exact twin and compares every cycle after reset. The run passes when:
+
+- ``o_valid``, ``o_pready`` and ``o_pslverr`` are known in every cycle after
+  reset, ``o_pready`` is low only in the first of them, and ``o_pslverr`` is
+  high only in an access phase that the twin answers with an error.
+- Every mapped register, read back to back from the first cycle after reset,
+  is known and equal to its reset value in ``doc/equalizer_interface.rst``.
+- A 16-QAM stream with valid gaps, random samples in the gaps, is switched
+  from CMA to DD by one commit under traffic, and every output beat is
+  bit-exact to the twin in the cycle that the twin gives.
+- A capture under traffic is read back as 120 tap components equal to the
+  twin's, and the counters, status and frequency estimates read after the
+  traffic equal the twin's.
+
+``make gls-eq`` runs the equalizer alone, and ``make gls-eq-rtl`` runs its
+testbench on the RTL.
+
 Results
 -------
 
@@ -337,7 +373,6 @@ Mutants m07 and m08 widen a slice beyond its field, m13 moves a clamp to a
 value where both forms agree, and m24 only gates the RAM wrapper's
 simulation checks, which synthesis drops. The m18 waiver is in
 ``waivers.csv``. Mutant e19 sticks a register that feeds only an assertion of
-the slicer and is proved equivalent. The e26 waiver (``eq_waivers.csv``)
-rounds a value that only a range assertion reads: without assertions the
-faulty and unchanged frequency estimator give the same netlist, but eqy's
-proof of the whole unit did not end within ten minutes.
+the slicer and is proved equivalent. The equalizer has no waiver, because
+e26 now changes the rounded fourth power that the frequency estimator
+registers and is killed.

@@ -7,6 +7,11 @@ NC_SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 NC_REPO := $(abspath $(NC_SYN_DIR)/..)
 
 export VERILOG_FILES = $(sort $(wildcard $(NC_REPO)/rtl/*.sv))
+
+# the equalizer's units come from its own file list, in its order
+ifneq ($(filter nc_eq_%,$(DESIGN_NAME)),)
+export VERILOG_FILES = $(addprefix $(NC_REPO)/,$(filter %.sv,$(shell cat $(NC_REPO)/rtl/nc_eq_top.f)))
+endif
 export VERILOG_DEFINES = -D NC_LANES=8 -D NC_ASAP7_MACROS
 export SDC_FILE = $(NC_REPO)/syn/nc_top.sdc
 
