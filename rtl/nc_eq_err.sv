@@ -164,15 +164,16 @@ module nc_eq_err
 
   assign delay_rd_addr = delay_wr_addr_r - DELAY_ADDR_W'(DELAY_LAG);
 
+  // The line is idle in reset, where its address register is not yet known.
   nc_ram_1r1w #(
       .WIDTH(DELAY_WIDTH),
       .DEPTH(DELAY_DEPTH)
   ) u_delay (
       .i_clk    (i_clk),
-      .i_wr_en  (1'b1),
+      .i_wr_en  (i_rst_n),
       .i_wr_addr(delay_wr_addr_r),
       .i_wr_data({adapt_i, adapt_q}),
-      .i_rd_en  (1'b1),
+      .i_rd_en  (i_rst_n),
       .i_rd_addr(delay_rd_addr),
       .o_rd_data(delay_rd_data)
   );
