@@ -223,7 +223,7 @@ Findings on the plan
      - medium
      - The rounded gradient term is formed a cycle earlier and the leak acts
        on the accumulator as it stood one update earlier.
-     - ``make synth`` slack of ``nc_eq_taps`` (+5 ps), ``test_eq_los`` and
+     - ``make synth`` slack of ``nc_eq_taps`` (0 ps), ``test_eq_los`` and
        ``test_eq_taps.test_full_scale_taps`` with the leak on
    * - A centre command at cycle ``T`` reaches the filter two cycles later, so
        beats of ``T`` and ``T+1`` read the old taps and their updates land on

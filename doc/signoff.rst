@@ -346,9 +346,8 @@ testbench on the RTL.
 Results
 -------
 
-The figures below come from one run of ``.ci/run`` on a clean clone, at
-8 lanes, on six cores of an 8-core machine while the equalizer's share was
-timed on the other two.
+The figures below come from one run of ``.ci/run`` on a clean clone with an
+empty HOME, at 8 lanes, on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -357,17 +356,18 @@ timed on the other two.
      - result
      - time
    * - ``make coverage``
-     - Neath-CPR: 16 runs merged, 100% of lines and 100% of branches over all
-       files, 80 of 80 cover points hit. Equalizer: 9 runs merged, 100% of
-       lines and 100% of branches over all files, six written exclusions
-     - 714 s
+     - Neath-CPR: 15 runs merged, 100% of lines and 99.5% of branches over all
+       files, 80 of 80 cover points hit. Equalizer: 10 runs merged, 100% of
+       lines and 100% of branches over all files, two written exclusions, 62
+       of 62 cover points hit
+     - 890 s
    * - ``make formal``
      - 12 of 12 tasks passed (6 proofs by k-induction, 6 cover tasks)
-     - 123 s
+     - 190 s
    * - ``make mutants``
      - Neath-CPR: 30 mutants, 25 killed, 4 proved equivalent by eqy, 1 waived.
-       Equalizer: 30 mutants, 28 killed, 1 proved equivalent by eqy, 1 waived
-     - 302 s
+       Equalizer: 30 mutants, 29 killed, 1 proved equivalent by eqy
+     - 311 s
 
 Mutants m07 and m08 widen a slice beyond its field, m13 moves a clamp to a
 value where both forms agree, and m24 only gates the RAM wrapper's

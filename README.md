@@ -78,15 +78,24 @@ duplicates or corrupts data or hangs the block.
 | `make elab` | elaboration with chip rules: no latch, loop, undriven or multiply driven net |
 | `make test` | unit, top-level and model tests of both blocks, fixed seeds, assertions on |
 | `make sweep` | SNR penalty of the fixed-point model against the floating-point BPS |
-| `make eq-sweep`, `make eq-targets` | the equalizer's word-length sweep and its convergence and tracking targets, on its models |
+| `make eq-sweep`, `make eq-targets`, `make eq-settings` | the equalizer's word-length sweep, its convergence and tracking targets, and the sweep that chose its settings of each format, on its models |
 | `make coverage`, `make formal`, `make mutants` | sign-off checks of both blocks, see `doc/signoff.rst` |
 | `make synth` | full-size synthesis of both blocks at the slow ASAP7 corner, unit by unit |
-| `make pnr` | layout at 8 lanes, unit by unit from one configuration and SDC, one report row per unit |
+| `make pnr` | layout of both blocks at 8 lanes, unit by unit from one configuration and SDC, one report row per unit |
 | `make equiv` | equivalence of each unit's routed netlist with its RTL (`make equiv-UNIT` for one) |
-| `make gls` | the synthesized 8-lane top in a gate-level testbench, from X and against the model |
+| `make gls` | the synthesized 8-lane tops of both blocks in gate-level testbenches, from X and against the models (`make gls-nc`, `make gls-eq`) |
 
 CI runs `bash .ci/run`, which installs the Python packages and runs
-`make lint elab test coverage formal mutants`. `make synth`, `make pnr`,
+`make lint elab test coverage formal mutants`. Each cocotb test runs on a model built
+without assertions, and every run is then replayed cycle by cycle in a plain
+testbench with every assertion on, which fails on an assertion or on any
+output that differs from the recorded one (`tools/README.rst`). On a clean
+clone with an empty HOME, `.ci/run` passed in 1,822 s on eight cores
+(lint 177 s beside the others, elab 12, test 419, coverage 890, formal 190,
+mutants 311) and in 3,432 s on two cores held by `taskset` (lint 274 s
+beside the others, elab 9, test 1,168 with 250 tests passed, coverage 1,318,
+formal 251, mutants 686). The two-core run was made one commit earlier,
+before the delay line of the equalizer's error unit was kept idle in reset. `make synth`, `make pnr`,
 `make equiv` and `make gls` run outside CI. The tools behind these targets,
 their versions and the simulator modes are described in `tools/README.rst`,
 and the sign-off checks in `doc/signoff.rst`.
@@ -111,7 +120,11 @@ at a BER of 10^-2 with 2x10^5 symbols per point, N = 5 and B = 32.
 | phase error after lock, every offset and ramp test | none set | 1.37 to 1.46 degrees rms, no slip | `make test` |
 
 Full-size synthesis at the slow ASAP7 corner and 480 MHz runs unit by unit,
-because the whole top does not fit the machine (`make synth`). Slack is the
+because the whole top does not fit the machine (`make synth`). One call
+synthesizes the units of both blocks, and the tables of both blocks come from
+one such run (25 minutes on 4 threads). Since that run the delay line of the
+equalizer's error unit is kept idle in reset, a change on the reset net, which
+the SDC cuts from timing before placement. Slack is the
 synthesis tool's layout estimate. The metric's cell module is built once at
 128 lanes, and the paths across the borders of its lane and cell modules are
 timed in a second build at 16 lanes. Every net that enters a lane comes from a
@@ -128,14 +141,14 @@ the 128-lane block.
 | nc_metric, 16 lanes (border paths) | - | 1,388,062 | 136,038 | 0 | +11 |
 | nc_window | 2 | 2,560,330 | 570,576 | 0 | +4 |
 | nc_unwrap | 2 | 16,883 | 4,566 | 0 | +249 |
-| nc_out | 2 | 414,280 | 51,153 | 36 | +119 |
-| block (without the top's port registers) | | 28,308,021 | 3,440,651 | 72 | |
+| nc_out | 2 | 415,830 | 51,154 | 36 | +79 |
+| block (without the top's port registers) | | 28,311,121 | 3,440,653 | 72 | |
 
 One metric cell is 2,205 cells and one lane about 14,500, so the 4,096 cells
 of a polarization make up 82% of its metric.
 
 Sign-off checks, described in `doc/signoff.rst`, run at 8 lanes: line and
-branch coverage of 100% and 100% over all RTL files and all 80 cover points
+branch coverage of 100% and 99.5% over all RTL files and all 80 cover points
 of the test plan hit (`make coverage`), four k-induction proofs with their
 cover checks (`make formal`), and 30 mutants of which 25 are killed, 4 proved
 equivalent and 1 waived (`make mutants`).
@@ -253,7 +266,9 @@ and its own tests, and runs without Neath-CPR.
   with every update of a beat that read the old taps discarded.
 - Live reconfiguration through two register banks and a bank tag carried by
   every beat from its entry to its tap update.
-- Fixed latency of 8 cycles in every mode, no stall, no output backpressure.
+- Fixed latency of 8 cycles in every mode, no stall, no output backpressure,
+  and an adaptation delay of 42 cycles from a beat's entry to the first beat
+  that sees its update.
 
 The output has no backpressure and the input no ready signal: a beat leaves
 8 cycles after it enters, and the receiver must take it. Ports and registers
@@ -261,7 +276,9 @@ are in `doc/equalizer_interface.rst`, the bit-exact arithmetic and timing of
 every unit in `doc/equalizer_specification.rst`, the review of its plan and
 specification in `doc/design_review.rst`, and the C register header is
 `sw/nc_eq_regs.h`. The reset settings are those of 16-QAM at a grid step of
-48 output counts, the scale of Neath-CPR's own reset bank.
+48 output counts, the scale of Neath-CPR's own reset bank. The settings that
+software writes for each format are a table of the specification, chosen by
+`make eq-settings`.
 
 ### Measured results
 
@@ -272,55 +289,98 @@ Neath-CPR's model and differential decoding.
 | quantity | target | measured | make target |
 |---|---|---|---|
 | latency, every mode, with and without gaps | at most 16 cycles, fixed | 8 cycles, one output per input beat, in every test | `make test` |
-| RTL against the bit-exact model | every output and captured tap | bit-exact in all 57 top-level and 6 error-unit tests, 128 and 8 lanes | `make test` |
-| fixed-point penalty at a BER of 1e-2, 16-QAM, DD after CMA, DGD 0.5 symbol, dvTs 1e-4, random rotation | within 0.3 dB | +0.03 dB (17.12 against 17.10 dB) | `make eq-sweep` |
-| convergence from the centre spike, CMA then DD, 20 random rotations, default settings | converges and holds DD | 20 of 20, median 425 beats, worst 950 | `make eq-targets` |
-| DD under a rotation of 100 krad/s, 16-QAM | held | held, +0.22 dB; fastest rate held 200 krad/s | `make eq-targets` |
+| RTL against the bit-exact model | every output and captured tap | bit-exact in all 66 top-level and 6 error-unit tests, 128 and 8 lanes | `make test` |
+| fixed-point penalty at a BER of 1e-2, 16-QAM, DD after CMA, DGD 0.5 symbol, dvTs 1e-4, random rotation | within 0.3 dB | +0.02 dB (17.14 against 17.12 dB) | `make eq-sweep` |
+| convergence from the centre spike, CMA then DD, 20 random rotations, default settings | converges and holds DD | 20 of 20, median 425 beats, worst 900 | `make eq-targets` |
+| DD under a rotation of 100 krad/s, 16-QAM | held | held, +0.21 dB; fastest rate held 200 krad/s | `make eq-targets` |
 | re-convergence after 1 ms of zero input with valid high, leak shift 12 | re-converges in CMA | taps kept, open at once (0 beats) | `make eq-targets` |
-| 200 MHz offset, DD held in every format at the SNR of a BER of 1e-2 and 3 dB above, default step sizes | held | held in QPSK, 16- and 64-QAM, not in 256-QAM at 25.4 dB (known issues) | `make eq-targets` |
+| 200 MHz offset, DD held in every format at the SNR of a BER of 1e-2 and 3 dB above, each format's settings | held | held in QPSK, 16-, 64- and 256-QAM | `make eq-targets` |
+| equalizer into Neath-CPR at 128 lanes, DP-16QAM, Es/N0 26 dB, DGD 0.5 symbol, dvTs 1e-4, 200 MHz, CMA from the centre spike then DD, Neath-CPR at its reset settings | both blocks bit-exact, decisions error-free after convergence | 1,000 beats of the equalizer and 999 per polarization of Neath-CPR bit-exact; equalizer open at beat 400, DD from beat 504, Neath-CPR's frequency within 10% at beats 844 and 863; 0 errors in 17,408 decoded symbols per polarization | `make test` |
 
 With a 200 MHz offset, the share of wrong DD decisions is printed against a
-slicer given the true phase (`make eq-targets`, default step sizes unless
-stated).
+slicer given the true phase, with the rms phase error of the carrier search
+against the true phase (`make eq-targets`). Each format runs with its row of
+the specification's settings table. The last row keeps the reset (16-QAM)
+step sizes for 256-QAM and is printed only.
 
-| format | Es/N0 (dB) | wrong DD decisions | with the true phase |
-|---|---|---|---|
-| QPSK | 7.3 / 10.3 | 3.2 / 0.3% | 2.0 / 0.2% |
-| 16-QAM | 13.9 / 16.9 | 10.5 / 1.6% | 6.0 / 0.8% |
-| 64-QAM | 19.7 / 22.7 | 40.9 / 9.1% | 26.3 / 4.2% |
-| 256-QAM | 25.4 / 28.4 | 79.5 / 63.2% (DD lost at 25.4) | 72.8 / 50.9% |
-| 256-QAM, `MU_CMA` 8, `MU_DD` 10 | 25.4 / 28.4 | 49.6 / 32.1% | 33.2 / 15.1% |
+| format | settings | Es/N0 (dB) | wrong DD decisions | with the true phase | phase error (degrees) |
+|---|---|---|---|---|---|
+| QPSK | table | 7.3 / 10.3 | 2.9 / 0.3% | 2.1 / 0.2% | 7.5 / 4.3 |
+| 16-QAM | table | 13.9 / 16.9 | 10.1 / 1.2% | 5.8 / 0.7% | 8.0 / 3.0 |
+| 64-QAM | table | 19.7 / 22.7 | 27.4 / 7.0% | 16.3 / 3.5% | 9.5 / 4.0 |
+| 256-QAM | table | 25.4 / 28.4 | 46.0 / 25.3% | 28.4 / 10.1% | 13.9 / 10.6 |
+| 256-QAM | 16-QAM step sizes | 25.4 / 28.4 | 62.6 / 54.8% | 49.1 / 38.3% | 14.0 / 13.6 |
 
 The word-length sweep (`make eq-sweep`) shortens one word at a time and then
 all together, with the shifts moved so that the loop gain stays the same. Only
-the tap width matters: 9-bit taps cost +0.09 dB and 8-bit taps +0.31 dB, a
+the tap width matters: 9-bit taps cost +0.08 dB and 8-bit taps +0.31 dB, a
 22-bit accumulator, 10-bit error, 2 fractional bits of the DD term and a
-10-bit metric each cost +0.02 to +0.03 dB, and all of these together +0.09 dB.
-The block keeps the widths of the specification.
+10-bit metric each cost +0.02 dB, and all of these together +0.08 dB. The
+block keeps the widths of the specification.
 
 Full-size synthesis at the slow ASAP7 corner and 480 MHz runs unit by unit
-(`make synth`), with the filter's lane kept as a module and built once, as
-Neath-CPR's metric lane is, and its border paths timed in a 16-lane build.
+(`make synth`), in the same call as Neath-CPR's units, with the filter's lane
+kept as a module and built once, as Neath-CPR's metric lane is, and its border
+paths timed in a 16-lane build. Every unit meets the clock.
 
 | unit | cells | registers | macros | slack (ps) |
 |---|---|---|---|---|
 | nc_eq_fir | 6,102,820 | 483,684 | 0 | +11 |
 | nc_eq_fir, 16 lanes (border paths) | 774,404 | 60,884 | 0 | +53 |
-| nc_eq_err | 3,118,116 | 376,297 | 9 | -305 (known issues) |
-| nc_eq_grad | 974,919 | 100,870 | 26 | +1 |
-| nc_eq_taps | 132,736 | 15,848 | 0 | +5 |
-| nc_eq_csr | 16,703 | 3,556 | 0 | +3 |
-| block | 10,345,294 | 980,255 | 35 | |
+| nc_eq_err | 3,211,126 | 433,789 | 9 | +73 |
+| nc_eq_grad | 1,004,457 | 100,867 | 26 | +8 |
+| nc_eq_taps | 135,373 | 15,848 | 0 | 0 |
+| nc_eq_csr | 16,674 | 3,556 | 0 | +9 |
+| block | 10,470,450 | 1,037,744 | 35 | |
 
 The equalizer's sign-off checks run at 8 lanes beside Neath-CPR's
 (`doc/signoff.rst`). Its tests reach 100% of the lines and branches of every
-`rtl/nc_eq_*.sv` file, with six written exclusions (`make coverage`), and of
-its 30 mutants 28 are killed, 1 is proved equivalent by eqy and 1 is waived
-(`make mutants`). The commit rules of the register unit and the commands and
-discard window of the tap unit are proved by k-induction (`make formal`).
+`rtl/nc_eq_*.sv` file, with two written exclusions, and hit all 62 cover
+points of its test plan (`make coverage`). Of its 30 mutants 29 are killed and
+1 is proved equivalent by eqy (`make mutants`). The commit rules of the
+register unit and the commands and discard window of the tap unit are proved
+by k-induction (`make formal`).
 
-Layout, routed equivalence and gate-level runs have not been made for the
-equalizer.
+### Layout, equivalence and gate level
+
+`make pnr` lays the equalizer out beside Neath-CPR, unit by unit at 8 lanes
+from the same `syn/config.mk` and `syn/nc_top.sdc`, with its units read from
+`rtl/nc_eq_top.f`. The filter is laid out whole, because it is 390,152 cells
+at 8 lanes. The units below route with no DRC violation, the final design
+rule check finds nothing, and they meet setup and hold at both corners at
+480 MHz. `nc_eq_grad` and `nc_eq_err` have not been laid out (known issues).
+Slack is in ps.
+
+| unit | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | final check | unrouted |
+|---|---|---|---|---|---|---|---|---|---|---|
+| nc_eq_csr | 25,028 | 2,589.4 | 28.2% | +832.31 | +44.72 | +1,041.96 | +20.58 | 0 | 0 | 0 |
+| nc_eq_taps | 182,965 | 18,618.8 | 56.5% | +89.81 | +54.21 | +831.90 | +18.74 | 0 | 0 | 0 |
+| nc_eq_fir | 458,917 | 57,412.6 | 49.3% | +280.78 | +43.76 | +958.79 | +12.04 | 0 | 0 | 0 |
+
+| unit | port clock (ps) | tree at WC (ps) | tree at BC (ps) | hold buffers | at inputs | at outputs |
+|---|---|---|---|---|---|---|
+| nc_eq_csr | 70 | 164 to 194 | 89 to 105 | 287 | 287 | 11 |
+| nc_eq_taps | 150 | 303 to 353 | 175 to 203 | 23,647 | 23,607 | 0 |
+| nc_eq_fir | 150 | 382 to 443 | 215 to 266 | 17,494 | 17,404 | 4 |
+
+`make equiv` proved each of these routed netlists equal to its RTL at 8 lanes
+with no x of the RTL taken as a free value.
+
+| unit | cells | result | seconds |
+|---|---|---|---|
+| nc_eq_csr | 23,786 | equal | 14 |
+| nc_eq_taps | 179,262 | equal | 123 |
+| nc_eq_fir | 448,160 | equal | 1,700 |
+
+`make gls` synthesized the equalizer's 8-lane top (1,984,095 cells, 248,038
+registers, 22 macros, the filter's lane kept as a module) and ran it from X
+in its own testbench with the kit's cell models (35 s, 3.7 GB). Every control
+output (`o_valid`, `o_pready`, `o_pslverr`) was known in each of the 1,119
+cycles after reset, all 264 registers read back to back from the first cycle
+after reset returned their reset values, a 16-QAM stream with gaps switched
+from CMA to DD by one commit under traffic came out bit-exact to the twin
+(320 beats), and a capture under traffic read back all 120 tap components
+equal to the twin's.
 
 ## Known issues
 
@@ -330,7 +390,7 @@ equalizer.
 | The metric is 10.96 million cells per polarization (`make synth`), above the aim of half its former 19.3 million (9.7 million) | Two sizings were synthesized: the root form at the first word lengths (8-bit table root, 2 fractional bits of `a`) gave 13.0 million, and the swept word lengths gave 10.85 million with one fractional bit of `a` and 10.96 million with the integer `a` that is built. A coarser angle distance on top of them measured +0.24 dB for 256-QAM in pMAP, above its former +0.23 dB, and a 10-bit metric, which would change the reset bank, was only screened at 5x10^4 symbols. The cells are 82% of the metric. |
 | The block is 28.3 million cells, above the planned 5 to 15 million | The metric array is 21.9 million of it. |
 | 256-QAM misses 0.3 dB against the floating-point BPS in the Euclidean metric (+0.35 dB, pMAP +0.23 dB) | Five candidate rings are kept for area. Seven would give -0.01 dB (Euclidean) and +0.10 dB (pMAP). The requirement's 0.3 dB applies to 16- and 64-QAM, which hold it. |
-| CI is not measured whole on two cores since the equalizer joined it, and Neath-CPR's share alone took 66 minutes there, above the 60 asked | On a clean clone, `.ci/run` with both blocks passed in 1,803 s on six cores of the machine (lint 134 s beside the others, elab 6, test 658, coverage 714, formal 123, mutants 302). The equalizer's share, run at the same time on the other two cores, took 847 s (lint 37, elab 2, tests 127, coverage 396, formal 128, mutants 157), within the 25 minutes allowed for it. Neath-CPR's share took 3,987 s on two cores in its last measurement, so the whole run is estimated at about 81 minutes there, within the 120-minute limit; this sum was not run as one. Nearly all of Neath-CPR's test time is the simulator: a compiled model with concurrent assertions under cocotb runs in a slower form, about 60 times slower than without them (`tools/README.rst`), and the tests keep their assertions. Replaying each test's recorded inputs in a testbench without cocotb would keep the faster form. It has not been built. |
+| `.ci/run` took 1,822 s on eight cores, 22 s above the 30 minutes aimed at (two cores: 3,432 s, within 60) | Coverage takes 890 s of it, because its Verilator builds of the replays compile at `-O1`, and the equalizer's tests gain little from the replay (its carrier search holds about 5,000 assertion instances). Building coverage's replays at `-O0` and one assertion over the phases and candidates of the search, as in Neath-CPR's metric, have not been tried. |
 | Coverage is measured at 8 lanes only | A 128-lane Verilator build of the top does not finish on a 24 GB machine. The lines and branches are the same at both sizes. |
 | The random-commit test counts slips far from a switch instead of failing on them | At 20 dB, epochs drawn with N = 3 and pMAP slip on their own (6 in 52 commits, also in the model with no commit). Slips within 159 symbols of a switch fail the test. |
 | OpenROAD's own design rule check, run on the final layouts as DEF, reports 503 items in seven units where the flow's check of the same layouts reports none | Corner spacing items on M2 and M3 (129) come from its reading of the corner rule as the larger axis gap, and the min-width items (3) are routing patches that overlap a wider wire end, so neither is a violation (`doc/signoff.rst`). Corner spacing items on M4 and M6 (6) and end-of-line, keep-out and spacing items on M1 to M4 (365, nearly all between shapes of one net) have not been explained, although the platform's KLayout deck flags none of the places of OpenROAD's items in `nc_fot`. `nc_window` was not checked this way, because the machine ran out of memory when the check had reached 11 GB. |
@@ -338,13 +398,20 @@ equalizer.
 | `nc_window` keeps the 150 ps port clock and 33,311 input hold buffers, about 5% of its area (`make pnr`) | Its clock tree comes out at 360 to 417 ps at WC and 197 to 239 ps at BC, further apart than the port budgets allow for with one port clock figure. Two figures near its own tree were laid out and both missed hold at BC on the tag outputs: 270 ps by 9.9 ps (9,989 input hold buffers) and 320 ps by 36.7 ps (3,315). The flow's own option that makes the port clock follow the tree at each corner has not been tried. |
 | `nc_unwrap` keeps the 150 ps port clock and 242 output hold buffers (`make pnr`) | At 96 ps, about its own tree at WC, the outputs missed hold at BC by 1.7 ps, because the tree comes out at 43 to 51 ps there and the outputs leave straight from registers. A figure between the two has not been run. |
 | `nc_csr`, `nc_metric_lane` and `nc_polar` keep 173, 163 and 17 hold buffers at their inputs, and `nc_out` 2,039 at its ports (`make pnr`) | The figures of the first three lie below the trees that came out at WC, and figures nearer those trees have not been run. The tree of `nc_out` spans 117 to 205 ps at WC, so no figure suits both its early and late registers, and it keeps 150 ps. |
-| The equalizer's error unit `nc_eq_err` misses 480 MHz at full size by 305 ps (`make synth`), so `make synth` fails | Two attempts were made: the frequency estimate's fourth power was given two stages, and its angle one CORDIC iteration a stage, after which the unit met with +35 ps at 8 lanes. Flat at 128 lanes (3.1 million cells) the whole-unit timing still puts the first CORDIC iteration at -305 ps, and with the frequency estimate and the search kept as modules an earlier version missed by 113 ps. By the tool's per-module estimate the unit's stages hold about 2.0 ns of logic, against the plan's 1.5 ns. The fix is one more register in the derotation, decision, argmin and frequency-product stages and narrower CORDIC words, with the model following the new latencies. |
-| In 256-QAM with a 200 MHz offset, DD is not held at the SNR of a BER of 1e-2 (25.4 dB) with the default step sizes (`make eq-targets`, which fails on this row) | The defaults were chosen on 16-QAM. With `MU_CMA` 8 and `MU_DD` 10 DD holds at both SNRs, with 49.6 and 32.1% wrong decisions against 33.2 and 15.1% with the true phase. Those step sizes were tried after this failure was seen, and the failing row stays in the target run. |
-| The share of wrong DD decisions with a 200 MHz offset is well above that of a slicer given the true phase at 64- and 256-QAM (`make eq-targets`) | At the SNR of a BER of 1e-2, 40.9% against 26.3% at 64-QAM. The target asks only that DD holds and that the shares are printed. |
-| The equalizer has no test plan with cover points, and no layout, routed equivalence or gate-level run | Its lines and branches are measured (`make coverage`). `make pnr`, `make equiv` and `make gls` take Neath-CPR's units only. |
-| A counter clear or an ERRORS write that meets an event in the same cycle is specified but not tested | The model follows the rule, and the register tests check each clear after the traffic has stopped. |
-| `make synth` has not been run on both blocks in one call | Neath-CPR's figures above are from its release synthesis, before the RAM wrapper's reads past its depth were defined (which adds a registered range mask in `nc_out`). The equalizer's figures are from one run of its units. |
+| 256-QAM with a 200 MHz offset and the reset (16-QAM) step sizes gives 62.6 and 54.8% wrong DD decisions, against 46.0 and 25.3% with its own settings (`make eq-targets`, printed row) | The reset values suit 16-QAM, and software writes the row of the specification's settings table for another format. With an adaptation delay of 39 cycles this row lost DD at 25.4 dB; with the present 42 it holds on the same seed. |
+| The share of wrong DD decisions with a 200 MHz offset is well above that of a slicer given the true phase at 64- and 256-QAM (`make eq-targets`) | At the SNR of a BER of 1e-2, 27.4% against 16.3% at 64-QAM and 46.0% against 28.4% at 256-QAM, with an rms phase error of the carrier search of 9.5 and 13.9 degrees. Its window is at most 15 lanes over 30 search lanes, and the fourth-power frequency estimate was off by up to 75 MHz at 256-QAM. A wider search (a 4-bit `CAR_N` and 46 search lanes) would change the RTL and has not been made. Holding `F` in DD did not help 256-QAM. |
+| `nc_eq_grad` and `nc_eq_err` have not been laid out, so `make pnr` and `make equiv` do not pass for the equalizer | At 8 lanes `nc_eq_grad` is 504,578 cells with 17 macros and `nc_eq_err` 980,338 with 5, against 458,917 for the filter, which took 43 minutes on two threads. The run of `nc_eq_grad` reached +110.58 ps setup and +0.19 ps hold after global routing and was stopped in detailed routing, with the router at 7.7 GB. `nc_eq_err` needs to be laid out in parts, for example with the search's metric lanes as modules of their own. |
+| `nc_eq_taps`, `nc_eq_fir` and `nc_eq_csr` keep 150, 150 and 70 ps of port clock and carry many input hold buffers (`make pnr`) | The figures lie below each unit's own tree at WC (303 to 353 ps for the taps, 382 to 443 ps for the filter). Figures nearer each tree have not been run. |
 | The CORDIC keeps two fractional bits, and its angle error grows to about 30 counts below a magnitude of 40 | It matters only for the inner rings of 256-QAM, and the 256-QAM figures above include it. |
+| `make eq-settings` has not run from start to finish with the present adaptation delay of 42 cycles | Its screen of candidate settings ran with the earlier delay of 39 cycles. Its confirmation of the chosen rows and their neighbours ran with 42, twice, and agrees with the table. |
+| The 16-QAM row of the settings table holds `F` in DD at its value from the last CMA beat, which scatters at `FAVG` 8 (one output held 415 MHz at 13.9 dB with a 200 MHz offset) | DD holds there, with 10.1% wrong decisions against 5.8% with the true phase (`make eq-targets`). |
+| In the chain of the equalizer and Neath-CPR, Neath-CPR's frequency tracker runs on the unconverged equalizer output during CMA and pulls in only about 450 beats after the equalizer opens (`make test`) | Neath-CPR stays at its reset settings in that test. Its frequency drifts to about -1.0 to -1.25 times the offset during CMA and overshoots before it settles, where a clean input pulls in within 296 to 339 beats. Holding the tracker until the equalizer opens would avoid it. In one channel of the model at 8 lanes the tracker locked falsely at about -6.6 times the offset for 2,600 beats, and no 8-lane chain run is in the suite. |
+| The chain test drives the equalizer at an input level of 40 rather than the nominal 48 | At 48 about 0.4% of input samples clip at 9 bits, which leaves about one decision error per 50 beats per polarization in the model at any SNR. |
+| An output saturation is counted in `SAT_COUNT_X`, `SAT_COUNT_Y` and `ERRORS.OUT_SAT` two cycles after the output cycle, where the model counts it in the output cycle | The interface allows any cycle within four, so reads within four cycles of a saturated output are compared only against that bound (`test_eq_meets.test_clear_meets_saturation`). Naming the cycle in the interface would let every read be compared exactly. |
+| The equalizer's tests do not gain from the replay of recorded runs | Its carrier search holds about 5,000 assertion instances at any lane count, and the replay's cost grows with each instance. One assertion over the phases of the argmin and over the candidates of the slicer, as in Neath-CPR's metric, would cut them. |
+| The magnitude clamp of `nc_cordic` is not reached by `make coverage` (99.5% of Neath-CPR's branches) | Only the run from a random start state reached it, and coverage replays recorded runs, which cannot reproduce a random start state. That run still runs in `make test`. |
+| The margin of `nc_eq_err` at full size is thin (+73 ps, `make synth`) | A build with registered copies of more settings per lane came out at -45 ps, so small changes can move it by about 120 ps. |
+| `nc_eq_taps` meets the clock at full size with 0 ps to spare (`make synth`) | Its worst path runs from the bank select into the step-size registers. |
 
 ## Layout
 
@@ -352,7 +419,7 @@ equalizer.
 |---|---|
 | `rtl/` | SystemVerilog, one module per file, file lists `nc_top.f` and `nc_eq_top.f` |
 | `dv/model/` | Python models: `ncmodel` (channel, floating-point BPS, bit-exact twin, SNR sweep) and `eqmodel` (channel, floating-point equalizer, bit-exact twin, sweep, targets) |
-| `dv/tests/` | cocotb testbenches, unit (`unit/`) and top level (`top/` and `eq_top/`) |
+| `dv/tests/` | cocotb testbenches, unit (`unit/`), top level (`top/` and `eq_top/`) and the equalizer chained into Neath-CPR (`chain/`), and the gate-level testbenches (`gate/`) |
 | `dv/formal/`, `dv/mutants/`, `dv/coverage/` | sign-off harnesses and tables |
 | `doc/` | specifications, interfaces, design review, test plan, sign-off |
 | `syn/` | SDC and layout settings |
