@@ -287,9 +287,9 @@ Findings on the specification
    * - A counter clear or a write of 1 to ERRORS that meets an event in the
        same cycle had no stated outcome.
      - low
-     - A clear wins for counters and monitors, an event wins for sticky
-       flags, and events within four cycles before a clear are not
-       specified.
+     - A clear wins for counters and monitors, and an event wins for sticky
+       flags. The interface names the cycle in which each counter and flag
+       takes its event.
      - ``test_eq_meets.test_clear_meets_count`` and
        ``test_eq_meets.test_clear_meets_saturation``, a cycle before, at and
        after the event
@@ -370,9 +370,10 @@ taken, because the full-size synthesis of the unit showed the opposite.
      - every bit-exact top-level test, for example
        ``test_eq_stream`` and ``test_eq_paths.test_gap_lengths``
    * - The interface advised reading counters four cycles after the traffic
-       stops, but accumulator saturations are counted at ``e + 42``.
+       stops, but a read sees an accumulator saturation only from ``e + 42``.
      - low
-     - The interface gives 44 cycles after the last input beat.
+     - The interface names the cycle that counts an accumulator saturation,
+       ``e + TAP_WRITE + 1``.
      - ``test_eq_meets.test_clear_meets_saturation``
    * - Argmin levels 4 and 5 in one stage are about 1.9 ns as two cascaded
        levels.

@@ -182,19 +182,19 @@ TAP_SNAP[i]    23:0   VALUE         captured accumulator component, sign-extende
 =============  =====  ============  ==========================================================
 
 A write of 0 to CTRL.CLEAR, COMMIT.GO or TAP_CMD.CMD does nothing. The
-counters are 32 bits and wrap. BEAT_COUNT counts every accepted input beat and
-includes a beat from the cycle after it enters. SAT_COUNT counts the output
-symbols with a clamped component, and ACC_SAT_COUNT the updates that counted
-an accumulator saturation. Each counter and each sticky flag includes an event
-no later than four cycles after the event is seen at the output or the update
-lands. COMMIT_COUNT and REFUSE_COUNT count from the end of the access cycle.
-A clear wins over an event counted at the end of the same cycle, and an event
-that sets a sticky flag wins over a write of 1 to ERRORS in the same cycle.
-Whether an event seen less than four cycles before a clear is counted is not
-specified, so software reads counters around a clear only after the last
-update has landed and four more cycles have passed, 44 cycles after the last
-input beat (``TAP_WRITE`` + 4). CTRL.CLEAR also wins over an EPM update at the
-end of its access cycle.
+counters are 32 bits and wrap. BEAT_COUNT counts every accepted input beat at
+the end of its entry cycle. SAT_COUNT_X and SAT_COUNT_Y count the output
+symbols of their polarization that have a clamped component. The symbols of a
+beat that leaves in cycle ``t`` are counted at the end of cycle ``t + 2``, and
+ERRORS.OUT_SAT is set at the end of the same cycle if any of them was clamped.
+ACC_SAT_COUNT counts the updates that count as an accumulator saturation. Such
+an update of the beat that entered in cycle ``e`` lands at the end of cycle
+``e + TAP_WRITE``, and it is counted in ACC_SAT_COUNT and sets ERRORS.ACC_SAT
+at the end of cycle ``e + TAP_WRITE + 1``. COMMIT_COUNT and REFUSE_COUNT count
+from the end of the access cycle. A clear wins over an event counted at the end
+of the same cycle, and an event that sets a sticky flag wins over a write of 1
+to ERRORS in the same cycle. CTRL.CLEAR also wins over an EPM update at the end
+of its access cycle.
 The staged taps and snapshot keep their values across commits.
 
 Commits

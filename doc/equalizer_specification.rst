@@ -476,8 +476,10 @@ at once, and the lowest index among the least sums wins, as in the tree.
 
 None of these changes a value. With ``EQ_LAT_ERR = 27``, ``TAP_WRITE =
 8 + 27 + 4 + 1 = 40`` and ``D_ADAPT = 42``. The tap commands discard the
-updates landing in cycles ``X`` to ``X + 41``, and the accumulator saturation
-counter sees an update two cycles after it lands (``e + 42``). ``COMMIT_HOLD``
+updates landing in cycles ``X`` to ``X + 41``, and an update with an
+accumulator saturation is counted in ACC_SAT_COUNT and sets ERRORS.ACC_SAT at
+the end of cycle ``e + TAP_WRITE + 1`` (``e + 41``), the cycle after it lands.
+``COMMIT_HOLD``
 is the larger of ``TAP_WRITE`` and ``FREQ_WRITE``, 46, so that a commit is
 refused until every beat of the old bank has also written ``F``. The gradient
 writes the input window of a beat in cycle ``e + 1`` and reads it in cycle

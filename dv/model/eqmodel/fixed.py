@@ -70,7 +70,7 @@ class EqConfig:
     commit_hold: int = 46
     epm_write: int = 38
     beat_count_delay: int = 1
-    out_sat_delay: int = 9
+    out_sat_delay: int = 11
     acc_sat_delay: int = 42
 
     @property
@@ -716,14 +716,15 @@ class EqTwin:
         self._write_now = None
 
         # counters and sticky flags
+        # a beat's count can be queued behind a saturation that is due later, so sort first
+        self._counter_events = deque(sorted(self._counter_events))
         while self._counter_events and self._counter_events[0][0] <= now + 1:
             _, name, count = self._counter_events.popleft()
             self.counters[name] = (self.counters[name] + count) & 0xFFFFFFFF
-        self._counter_events = deque(sorted(self._counter_events))
+        self._flag_events = deque(sorted(self._flag_events))
         flags = 0
         while self._flag_events and self._flag_events[0][0] <= now + 1:
             flags |= self._flag_events.popleft()[1]
-        self._flag_events = deque(sorted(self._flag_events))
 
         # frequency estimate: a register write wins over an update
         before = list(self.freq)

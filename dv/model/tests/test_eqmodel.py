@@ -96,7 +96,8 @@ def test_cycle_offsets_match_specification():
     assert number(r"``COMMIT_HOLD`` cycles \((\d+)\)") == cfg.commit_hold
     assert number(r"update of the beat of cycle ``e`` is made at the end of cycle ``e \+ (\d+)``") \
         == cfg.epm_write
-    assert number(r"sees an update two cycles after it lands \(``e \+ (\d+)``\)") == cfg.acc_sat_delay
+    assert number(r"ERRORS.ACC_SAT at the end of cycle ``e \+ TAP_WRITE \+ 1`` \(``e \+ (\d+)``\)") \
+        == cfg.acc_sat_delay - 1
 
 
 def test_trig_table_matches_package():
@@ -491,6 +492,116 @@ def test_register_port():
     assert read(twin, regs.FREQ_X) == (0xFFFF8001, False)
     assert write(twin, regs.COMMIT, 1, strb=0xE) == (0, False)
     assert twin.counters["commit"] == 0
+
+
+def test_output_saturation_cycle_follows_interface():
+    interface = " ".join((SPEC.parent / "equalizer_interface.rst").read_text().split())
+    found = re.findall(r"leaves in cycle ``t`` are counted at the end of cycle ``t \+ (\d+)``", interface)
+    assert len(found) == 1
+    counted = int(found[0])
+    latency = EqConfig().latency
+
+    # gain 1.875 into X clamps each X symbol whose centre sample is in a beat at 200, and Y stays silent
+    clamped = sum(1 for lane in range(8) if 2 * lane + 1 - 7 >= 0)
+
+    def loud_twin():
+        twin = EqTwin(8)
+        twin.cycle(False)
+        write(twin, regs.MODE, regs.RESET_VALUES[regs.MODE] | 1 << 8)
+        write(twin, regs.COMMIT, 1)
+        write(twin, regs.TAP_STAGE + 4 * regs.tap_component(0, 7, 0), 0x780000)
+        write(twin, regs.TAP_CMD, regs.CMD_LOAD)
+        idle(twin, 4)
+        loud = np.full(16, 200)
+        quiet = np.zeros(16, dtype=np.int64)
+        entry = twin.cycle_count
+        twin.cycle(True, loud, loud, quiet, quiet)
+        return twin, entry + latency
+
+    # shown from the cycle after t + counted
+    twin, output = loud_twin()
+    shown = []
+    while twin.cycle_count < output + 6:
+        twin.cycle(False)
+        if twin.read_value(regs.SAT_COUNT_X):
+            shown.append(twin.cycle_count)
+    assert shown[0] == output + counted + 1
+    assert twin.read_value(regs.SAT_COUNT_X) == clamped and twin.read_value(regs.SAT_COUNT_Y) == 0
+    assert twin.read_value(regs.ERRORS) == regs.ERR_OUT_SAT
+
+    # a clear in cycle t + counted wins, and the flag wins over a write of 1 in that cycle
+    for offset in (counted - 1, counted, counted + 1):
+        for addr, data in ((regs.CTRL, 1), (regs.ERRORS, regs.ERR_OUT_SAT)):
+            twin, output = loud_twin()
+            idle(twin, output + offset - 1 - twin.cycle_count)
+            write(twin, addr, data)
+            idle(twin, 4)
+            if addr == regs.CTRL:
+                assert twin.read_value(regs.SAT_COUNT_X) == (clamped if offset < counted else 0)
+                assert twin.read_value(regs.ERRORS) == regs.ERR_OUT_SAT
+            else:
+                assert twin.read_value(regs.SAT_COUNT_X) == clamped
+                assert twin.read_value(regs.ERRORS) == (regs.ERR_OUT_SAT if offset <= counted else 0)
+
+
+def test_accumulator_saturation_cycle_follows_interface():
+    interface = " ".join((SPEC.parent / "equalizer_interface.rst").read_text().split())
+    found = re.findall(r"sets ERRORS.ACC_SAT at the end of cycle ``e \+ TAP_WRITE \+ (\d+)``", interface)
+    assert len(found) == 1
+    counted = int(found[0])
+    tap_write = EqConfig().tap_write
+    rng = np.random.default_rng(16)
+    full = np.where(rng.random((2, 4, 15)) < 0.5, 1, -1) * EqConfig().acc_max
+    samples = random_samples(rng, 1, 8, 120)
+
+    def saturating_twin():
+        twin = EqTwin(8)
+        twin.cycle(False)
+        write(twin, regs.MU, 0)
+        write(twin, regs.COMMIT, 1)
+        load_taps(twin, full[0], full[1])
+        entry = twin.cycle_count
+        twin.cycle(True, *[s[0] for s in samples])
+        return twin, entry + tap_write
+
+    # shown from the cycle after landing + counted
+    twin, landing = saturating_twin()
+    shown = []
+    while twin.cycle_count < landing + 6:
+        twin.cycle(False)
+        if twin.read_value(regs.ACC_SAT_COUNT):
+            shown.append(twin.cycle_count)
+    assert twin.acc_sat_updates == 1
+    assert shown[0] == landing + counted + 1
+    assert twin.read_value(regs.ERRORS) & regs.ERR_ACC_SAT
+
+    # clears and writes of 1 to ERRORS at landing + 0, + 1 and + 2
+    for offset in (0, 1, 2):
+        for addr, data in ((regs.CTRL, 1), (regs.ERRORS, regs.ERR_ACC_SAT)):
+            twin, landing = saturating_twin()
+            idle(twin, landing + offset - 1 - twin.cycle_count)
+            write(twin, addr, data)
+            idle(twin, 4)
+            count = twin.read_value(regs.ACC_SAT_COUNT)
+            flag = twin.read_value(regs.ERRORS) & regs.ERR_ACC_SAT
+            if addr == regs.CTRL:
+                assert count == (1 if offset < counted else 0) and flag
+            else:
+                assert count == 1 and bool(flag) == (offset <= counted)
+
+
+def test_beat_count_under_saturated_output():
+    twin = EqTwin(8)
+    twin.cycle(False)
+    write(twin, regs.TAP_STAGE + 4 * regs.tap_component(0, 7, 0), 0x780000)
+    write(twin, regs.TAP_STAGE + 4 * regs.tap_component(3, 7, 0), 0x780000)
+    write(twin, regs.TAP_CMD, regs.CMD_LOAD)
+    idle(twin, 4)
+    loud = np.full(16, 200)
+    for beat in range(1, 40):
+        twin.cycle(True, loud, loud, loud, loud)
+        assert twin.read_value(regs.BEAT_COUNT) == beat
+    assert twin.read_value(regs.SAT_COUNT_X) > 0
 
 
 def test_epm_from_errors():

@@ -77,11 +77,8 @@ DEFAULT_SETTINGS = {
 STAGING_REGISTERS = ("MODE", "GRID", "R2", "MU", "ERRSH", "FREQ_CTRL", "LOS_THR")
 FORMATS = ("qpsk", "qam16", "qam64", "qam256")
 
-# counters and flags may count an event a few cycles off the twin, and the error power
-# monitor's update cycle is not specified, so these reads are compared only after the
-# traffic has stopped for this many cycles
+# cycles for every effect of a beat to land
 QUIET_CYCLES = max(CONFIG.d_adapt, CONFIG.acc_sat_delay, CONFIG.epm_write, CONFIG.freq_write) + LATENCY + 1
-LOOSE_READS = (0x024, 0x034, 0x038, 0x03C, 0x048, 0x04C)
 
 
 class EqRegisters(RegisterMap):
@@ -145,14 +142,13 @@ def signed32(value):
 
 
 class ApbRequest:
-    def __init__(self, write, addr, data, strb, prot, access, exact=True):
+    def __init__(self, write, addr, data, strb, prot, access):
         self.write = write
         self.addr = addr
         self.data = data & 0xFFFFFFFF
         self.strb = strb
         self.prot = prot
         self.access = access
-        self.exact = exact
         self.access_cycle = None
         self.rdata = None
         self.twin_data = None
@@ -200,8 +196,7 @@ class EqEnv:
         self.beats_in = 0
         self.beats_out = 0
         self.latencies = set()
-        self.last_entry = -QUIET_CYCLES - 2
-        self.loose_reads = 0
+        self.reads_compared = 0
 
         self.inputs = {name: getattr(dut, name) for name in ("i_rst_n", "i_valid") + SAMPLE_PORTS + APB_INPUTS}
         self.symbols = [getattr(dut, name) for name in SYMBOL_PORTS]
@@ -304,18 +299,14 @@ class EqEnv:
 
     # APB master
 
-    def apb_request(self, write, addr, data=0, strb=0xF, prot=0, access=None, exact=True):
-        """Queue a transfer; with access, its access phase falls exactly in that cycle.
-
-        A read with exact False of a counter, ERRORS or EPM is not compared with the twin,
-        because the interface leaves the cycle in which they take an event open.
-        """
-        request = ApbRequest(write, addr, data, strb, prot, access, exact)
+    def apb_request(self, write, addr, data=0, strb=0xF, prot=0, access=None):
+        """Queue a transfer; with access, its access phase falls exactly in that cycle."""
+        request = ApbRequest(write, addr, data, strb, prot, access)
         self.apb_queue.append(request)
         return request
 
-    async def apb(self, write, addr, data=0, strb=0xF, prot=0, access=None, exact=True):
-        request = self.apb_request(write, addr, data, strb, prot, access, exact)
+    async def apb(self, write, addr, data=0, strb=0xF, prot=0, access=None):
+        request = self.apb_request(write, addr, data, strb, prot, access)
         await request.done.wait()
         return request
 
@@ -429,7 +420,6 @@ class EqEnv:
                 self.cycle = 0
                 self.twin.reset()
                 self.out_index = 0
-                self.last_entry = -QUIET_CYCLES - 2
                 self.staging = dict(DEFAULT_SETTINGS)
                 self.reset_done.set()
             drive("i_rst_n", 0 if resetting else 1)
@@ -522,7 +512,6 @@ class EqEnv:
             self.fail(f"cycle {cycle}: twin raised {error!r}")
             raise
         if beat:
-            self.last_entry = cycle
             self.entries.append(self.total)
             self.entry_cycles.append(cycle)
             self.beats_in += 1
@@ -538,11 +527,8 @@ class EqEnv:
                 self.fail(f"cycle {cycle}: {'write' if request.write else 'read'} {request.addr:#05x} "
                           f"PSLVERR {pslverr}, twin {int(want_error)}")
             request.twin_data = want_data
-            recent = cycle - 1 - self.last_entry <= QUIET_CYCLES
-            loose = request.addr in LOOSE_READS and (recent or not request.exact)
-            if not request.write and loose:
-                self.loose_reads += 1
-            elif not request.write:
+            if not request.write:
+                self.reads_compared += 1
                 if rdata is None:
                     self.fail(f"cycle {cycle}: read {request.addr:#05x} returned unknown bits")
                 elif rdata != want_data & 0xFFFFFFFF:
@@ -597,7 +583,7 @@ class EqEnv:
             f"measured: {self.lanes} lanes, {self.beats_in} beats in, {self.beats_out} out, "
             f"latency {sorted(self.latencies)} cycles, {self.total} cycles in {elapsed:.1f} s "
             f"({self.total / max(elapsed, 1e-9):.1f} cycles/s), {self.compare_errors} output mismatches, "
-            f"{self.loose_reads} counter reads under traffic not compared"
+            f"{self.reads_compared} register reads compared"
         )
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
 

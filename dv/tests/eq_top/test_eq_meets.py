@@ -4,12 +4,15 @@ import cocotb
 
 from eq_top_env import (CMD_CAPTURE, CMD_CENTRE, CMD_LOAD, CMD_ORTHO, COMMIT_HOLD, CONFIG, D_ADAPT, LATENCY,
                         MODE_CMA, MODE_RDE, TAP_WRITE, EqEnv, stream)
+from eqmodel.fixed import COUNTERS
 from test_eq_taps import random_taps
 
 ACC_MAX = (1 << 23) - 1
 COMMANDS = (CMD_LOAD, CMD_CAPTURE, CMD_CENTRE, CMD_ORTHO)
 ERR_ACC_SAT = 2
 ERR_OUT_SAT = 4
+GAIN_ONE = 0x400000
+GAIN_LOUD = 0x780000
 
 
 async def snapshot_now(env):
@@ -171,110 +174,164 @@ async def test_clear_meets_count(dut):
             value = await env.read_reg(register)
             if (value == 0) != (offset >= 0):
                 env.fail(f"clear at epm_write {offset:+d} after a beat: {register} {value}")
+
+    # reads set up from e + epm_write - 1 to + 1
+    for register in ("EPM_X", "EPM_Y"):
+        for setup in offsets:
+            await env.write(ctrl, 1)
+            entry = await one_beat(env, source)
+            request = await env.apb(False, env.regs.offset(register), access=entry + CONFIG.epm_write + setup + 1)
+            if (request.rdata == 0) != (setup <= 0):
+                env.fail(f"read set up at epm_write {setup:+d} after a beat: {register} {request.rdata}")
+            await quiet(env, entry)
     env.check()
 
 
-async def first_shown(env, send, anchor_delay, register, mask, window):
-    """First read setup cycle, relative to the anchor, at which register shows the event of one beat."""
-    address = env.regs.offset(register)
-    shown = []
-    for setup in window:
-        await env.write(env.regs.offset("ERRORS"), 7)
-        await env.write(env.regs.offset("CTRL"), 1)
-        entry = await send()
-        request = await env.apb(False, address, access=entry + anchor_delay + setup + 1, exact=False)
-        shown.append(bool(request.rdata & mask))
-        await quiet(env, entry)
-    env.log.info(f"{register} shows the event from setup offsets {[k for k, s in zip(window, shown) if s]}")
-    if True not in shown:
-        env.fail(f"{register} never showed the event within offsets {list(window)}")
-        return None
-    first = shown.index(True)
-    if not all(shown[first:]):
-        env.fail(f"{register} showed the event and then lost it: {shown}")
-    return window[first]
+async def clear_all(env):
+    await env.write(env.regs.offset("ERRORS"), 7)
+    await env.write(env.regs.offset("CTRL"), 1)
 
 
-async def meet(env, send, anchor_delay, register, mask, counted):
-    """Writes one cycle before, in and one cycle after the cycle in which register takes the event."""
-    clearing = register != "ERRORS"
-    address = env.regs.offset("CTRL" if clearing else "ERRORS")
-    for offset in (-1, 0, 1):
-        await env.write(env.regs.offset("ERRORS"), 7)
-        await env.write(env.regs.offset("CTRL"), 1)
-        entry = await send()
-        await env.write(address, 1 if clearing else mask, access=entry + anchor_delay + counted + offset)
-        await quiet(env, entry)
-        request = await env.apb(False, env.regs.offset(register), exact=False)
-        kept = bool(request.rdata & mask)
+async def loud_polarization(env, pol):
+    """Gain 1.875 into output polarization pol and 1 into the other, with the taps frozen."""
+    for filt in (0, 3):
+        value = GAIN_LOUD if filt == 3 * pol else GAIN_ONE
+        await env.write(env.regs.tap_offset("TAP_STAGE", filt, 7, 0), value)
+    await env.tap_command(CMD_LOAD)
 
-        # a clear wins over a count in its cycle, and a flag's event over a write of 1
-        want = offset < 0 if clearing else offset <= 0
-        if kept != want:
-            env.fail(f"{register} {request.rdata:#x} after a write at {offset:+d} from the cycle that takes the "
-                     f"event (model {request.twin_data:#x})")
+
+async def loud_beats(env, source, count):
+    """Send count copies of the first beat back to back; returns the first entry cycle."""
+    await env.next_cycle()
+    entry = env.cycle + 4
+    env.send_idle(4)
+    env.send_stream(source, beats=[0] * count)
+    return entry
 
 
 @cocotb.test()
 async def test_clear_meets_saturation(dut):
-    """CTRL.CLEAR and ERRORS writes in the cycle in which a saturation is counted or flagged, and beside it.
+    """CTRL.CLEAR and ERRORS writes around the cycle in which an output or accumulator saturation is counted.
 
-    The interface leaves that cycle open within four cycles of the output or the update, so it is
-    found from reads first, and checked against that bound.
+    An output saturation is counted at the end of output cycle t + 2, and an accumulator saturation at the
+    end of the cycle after its update lands. Every read around them is compared with the model.
     """
     env = EqEnv(dut)
     await env.start()
     rng = np.random.default_rng(441)
     regs = env.regs
     env.watchdog(40000)
-    window = range(-1, 7)
-    bound = 4
 
-    # output saturation of one beat through a gain of 1.875
+    # output saturation on one polarization at a time
     await env.commit(FREEZE=1)
-    for filt in (0, 3):
-        await env.write(regs.tap_offset("TAP_STAGE", filt, 7, 0), 0x780000)
-    await env.tap_command(CMD_LOAD)
     loud = stream("qam16", 1, env.lanes, seed=442, esn0_db=20.0, level=60.0)
+    counted = CONFIG.out_sat_delay - LATENCY - 1
+    for pol, counters in enumerate((("SAT_COUNT_X", "SAT_COUNT_Y"), ("SAT_COUNT_Y", "SAT_COUNT_X"))):
+        own, other = counters
+        await loud_polarization(env, pol)
 
-    async def send_loud():
-        return await one_beat(env, loud)
+        # the model must count the loud polarization alone, or the reads below test little
+        for _ in range(2):
+            await clear_all(env)
+            entry = await loud_beats(env, loud, 1)
+            await quiet(env, entry)
+        single = env.twin.counters[COUNTERS[regs.offset(own)]]
+        if not single or env.twin.counters[COUNTERS[regs.offset(other)]]:
+            env.fail(f"{own}: the model counts {env.twin.counters} for one beat")
 
-    model = CONFIG.out_sat_delay - LATENCY - 1
-    for register, mask in (("SAT_COUNT_X", 0xFFFFFFFF), ("SAT_COUNT_Y", 0xFFFFFFFF), ("ERRORS", ERR_OUT_SAT)):
-        setup = await first_shown(env, send_loud, LATENCY, register, mask, window)
-        if setup is None:
-            continue
-        if setup > bound:
-            env.fail(f"{register} shows an output saturation from {setup} cycles after the output, above {bound}")
-        if setup - 1 != model:
-            env.log.warning(f"{register} takes an output saturation at the end of output cycle {setup - 1:+d}, "
-                            f"the model at {model:+d}")
-        await meet(env, send_loud, LATENCY, register, mask, setup - 1)
+        # reads set up from output cycle t - 1 to t + 5
+        for register in (own, other, "ERRORS"):
+            mask = ERR_OUT_SAT if register == "ERRORS" else 0xFFFFFFFF
+            shown = []
+            for setup in range(-1, 6):
+                await clear_all(env)
+                entry = await loud_beats(env, loud, 1)
+                request = await env.apb(False, regs.offset(register), access=entry + LATENCY + setup + 1)
+                shown.append(bool((request.rdata or 0) & mask))
+                await quiet(env, entry)
+            want = [register != other and setup > counted for setup in range(-1, 6)]
+            if shown != want:
+                env.fail(f"{register} shows an output saturation of {own} at setup offsets "
+                         f"{[k for k, s in zip(range(-1, 6), shown) if s]}, expected from {counted + 1}")
+
+        # a clear or a write of 1 to ERRORS at t + 1, t + 2 and t + 3
+        for offset in (1, 2, 3):
+            for target in ("CTRL", "ERRORS"):
+                await clear_all(env)
+                entry = await loud_beats(env, loud, 1)
+                data = 1 if target == "CTRL" else ERR_OUT_SAT
+                await env.write(regs.offset(target), data, access=entry + LATENCY + offset)
+                for register in (own, other, "ERRORS"):
+                    await env.read_reg(register)
+                await quiet(env, entry)
+                values = {register: await env.read_reg(register) for register in (own, other, "ERRORS")}
+
+                # a clear wins over a count in its cycle, and a flag's event over a write of 1
+                want = {
+                    own: single if target == "ERRORS" or offset < counted else 0,
+                    other: 0,
+                    "ERRORS": ERR_OUT_SAT if target == "CTRL" or offset <= counted else 0,
+                }
+                if values != want:
+                    env.fail(f"{target} write at output cycle +{offset} of {own}: read {values}, expected {want}")
+
+        # two beats one cycle apart with a clear at t + 2 of the first and an ERRORS write at t + 4
+        await clear_all(env)
+        entry = await loud_beats(env, loud, 2)
+        await env.write(regs.offset("CTRL"), 1, access=entry + LATENCY + counted)
+        await env.write(regs.offset("ERRORS"), ERR_OUT_SAT, access=entry + LATENCY + counted + 2)
+        await env.settle()
+        values = {register: await env.read_reg(register) for register in (own, other, "ERRORS")}
+        want = {own: single, other: 0, "ERRORS": 0}
+        if values != want:
+            env.fail(f"clear between two saturated beats of {own}: read {values}, expected {want}")
 
     # accumulator saturation of one update from taps at full scale
     await env.commit(FREEZE=0, MU_CMA=0, ERRSH_CMA=4)
     await env.load_taps(np.where(rng.random(120) < 0.5, ACC_MAX, -ACC_MAX))
     source = stream("qam16", 1, env.lanes, seed=443, esn0_db=22.0, level=44.0, dgd=0.5)
-
+    counted = CONFIG.acc_sat_delay - TAP_WRITE - 1
     sent = [0, env.twin.acc_sat_updates]
 
-    async def send_saturating():
+    async def saturating_beat():
+        await clear_all(env)
         await env.tap_command(CMD_LOAD)
         sent[0] += 1
         return await one_beat(env, source)
 
-    model = CONFIG.acc_sat_delay - TAP_WRITE - 1
+    # reads set up from landing cycle - 1 to + 5
     for register, mask in (("ACC_SAT_COUNT", 0xFFFFFFFF), ("ERRORS", ERR_ACC_SAT)):
-        setup = await first_shown(env, send_saturating, TAP_WRITE, register, mask, window)
-        if setup is None:
-            continue
-        if setup > bound:
-            env.fail(f"{register} shows an accumulator saturation from {setup} cycles after the update, above {bound}")
-        if setup - 1 != model:
-            env.log.warning(f"{register} takes an accumulator saturation at the end of cycle {setup - 1:+d} from "
-                            f"the update, the model at {model:+d}")
-        await meet(env, send_saturating, TAP_WRITE, register, mask, setup - 1)
+        shown = []
+        for setup in range(-1, 6):
+            entry = await saturating_beat()
+            request = await env.apb(False, regs.offset(register), access=entry + TAP_WRITE + setup + 1)
+            shown.append(bool((request.rdata or 0) & mask))
+            await quiet(env, entry)
+        want = [setup > counted for setup in range(-1, 6)]
+        if shown != want:
+            env.fail(f"{register} shows an accumulator saturation at setup offsets "
+                     f"{[k for k, s in zip(range(-1, 6), shown) if s]} from the landing cycle, "
+                     f"expected from {counted + 1}")
+
+    # a clear or a write of 1 to ERRORS at landing + 0, + 1 and + 2
+    for offset in (0, 1, 2):
+        for target in ("CTRL", "ERRORS"):
+            entry = await saturating_beat()
+            data = 1 if target == "CTRL" else ERR_ACC_SAT
+            await env.write(regs.offset(target), data, access=entry + TAP_WRITE + offset)
+            await env.read_reg("ACC_SAT_COUNT")
+            await env.read_reg("ERRORS")
+            await quiet(env, entry)
+            values = {"ACC_SAT_COUNT": await env.read_reg("ACC_SAT_COUNT"),
+                      "ERRORS": (await env.read_reg("ERRORS") or 0) & ERR_ACC_SAT}
+
+            # a clear wins over a count in its cycle, and a flag's event over a write of 1
+            want = {
+                "ACC_SAT_COUNT": 1 if target == "ERRORS" or offset < counted else 0,
+                "ERRORS": ERR_ACC_SAT if target == "CTRL" or offset <= counted else 0,
+            }
+            if values != want:
+                env.fail(f"{target} write at landing cycle +{offset}: read {values}, expected {want}")
     if env.twin.acc_sat_updates - sent[1] != sent[0]:
         env.fail(f"{env.twin.acc_sat_updates - sent[1]} of {sent[0]} beats saturated an accumulator in the model")
     env.check()
