@@ -109,12 +109,17 @@ module nc_eq_search_argmin
   end
 
   // the winner is no larger than any phase and smaller than every lower phase
+  logic [CAR_PHASES-1:0] winner_holds;
+
   for (genvar phase = 0; phase < CAR_PHASES; phase++) begin : g_check_min
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        valid_r[STAGES-1] |-> sum_check_r[STAGES-1][o_index] <= sum_check_r[STAGES-1][phase]
-        && (!below_index[phase] || sum_check_r[STAGES-1][phase] > sum_check_r[STAGES-1][o_index]))
-    else $error("search winner is not the lowest index of the least sum");
+    assign winner_holds[phase] = sum_check_r[STAGES-1][o_index] <= sum_check_r[STAGES-1][phase]
+        && (!below_index[phase] || sum_check_r[STAGES-1][phase] > sum_check_r[STAGES-1][o_index]);
   end
+
+  // one assertion covers every phase, as in the metric's cell
+  a_least_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[STAGES-1] |-> &winner_holds)
+  else $error("search winner is not the first least sum in phases %b", $sampled(~winner_holds));
 `endif
 
 endmodule

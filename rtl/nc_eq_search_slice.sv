@@ -68,13 +68,20 @@ module nc_eq_search_slice
     end
   end
 
+`ifndef SYNTHESIS
   // the edges rise with j, so the levels passed form a thermometer code
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r |-> ((above_i_r >> 1) & ~above_i_r) == '0 && ((above_q_r >> 1) & ~above_q_r) == '0)
-  else $error("slicer levels are not a thermometer code");
+  logic levels_broken;
+  logic input_at_limit;
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid |-> i_sym_i != SYM_MIN && i_sym_q != SYM_MIN)
-  else $error("slicer input at the negative limit");
+  assign levels_broken = valid_r
+      && (((above_i_r >> 1) & ~above_i_r) != '0 || ((above_q_r >> 1) & ~above_q_r) != '0);
+  assign input_at_limit = i_valid && (i_sym_i == SYM_MIN || i_sym_q == SYM_MIN);
+
+  // Both checks share one assertion, because the simulator spends about a microsecond a
+  // cycle on each instance and every lane and test phase has its own slicer.
+  a_slicer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !levels_broken && !input_at_limit)
+  else $error("slicer levels broken, input at limit %b", $sampled({levels_broken, input_at_limit}));
+`endif
 
 endmodule
