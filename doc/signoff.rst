@@ -20,7 +20,9 @@ branches are the same at every lane count and the full-size build is far
 slower. Runs that then differ only in their lane count are taken once. Runs
 that start from a random state (``random_init``) are left out, because that
 state cannot be replayed on another simulator. Leaving them out loses one
-branch, the magnitude clamp of ``nc_cordic``, which no other run reaches. The
+branch, the magnitude clamp of ``nc_cordic``, which only the unreset pipeline
+reaches in the cycles after power-up. No symbol at the ports can take it, so
+it is a written exclusion, and ``nc_cordic_formal`` proves the bound. The
 coverage files are merged, annotated sources are written to
 ``build/coverage/annotated`` and the missed lines and branches of each file
 to ``build/coverage/missed.txt``.
@@ -105,6 +107,12 @@ are not vacuous.
        one beat error
      - none
      - 8
+   * - ``nc_cordic_formal``
+     - ``nc_cordic``
+     - once the pipeline holds symbols from the ports, no magnitude reaches
+       the clamp value 1023, and the largest magnitude, 597, is reachable
+     - none
+     - 10
    * - ``nc_eq_csr_formal``
      - ``nc_eq_csr``
      - the active bank switches in the cycle after an accepted commit and
@@ -132,6 +140,11 @@ example that the in-flight counts equal the beats in the return queue, and
 these are proved with the rest. A harness counts as passed only if its
 ``prove`` task ends in a successful k-induction and its ``cover`` task
 reaches every cover statement. No proof is bounded.
+
+The CORDIC harness reads ``nc_cordic`` without its assertions, because the
+formal front end does not take its named properties. The concurrent version of
+its bound sits in ``nc_polar``, over the magnitudes of all lanes of a valid
+beat.
 
 The equalizer's harnesses are bound into their units. Their concurrent
 versions run in the simulator in ``test_eq_taps`` and ``test_eq_registers``,

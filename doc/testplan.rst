@@ -107,7 +107,8 @@ Corner cases
      - ``c_input_zero``
    * - saturated inputs, including the corner (-256, -256)
      - ``test_top_corner.test_zero_saturated_ties``,
-       ``test_review.test_wild_configs``
+       ``test_review.test_wild_configs``, ``nc_cordic_formal`` (no input
+       reaches the magnitude clamp)
      - ``c_input_saturated``, ``c_input_corner``
    * - derotated output saturated to -256 or 255
      - ``test_top_corner.test_zero_saturated_ties``

@@ -145,10 +145,10 @@ module nc_metric_cell
   // nearest point never more than half a quadrant away
   a_dtheta_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> &dtheta_in_range)
-  else $error("phase %0d: angle distance out of range in candidates %b", i_phase, ~dtheta_in_range);
+  else $error("phase %0d: angle distance out of range in %b", i_phase, $sampled(~dtheta_in_range));
 
   a_angle_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> &a_in_range)
-  else $error("phase %0d: a above A_MAX in candidates %b (%h)", i_phase, ~a_in_range, a_r);
+  else $error("phase %0d: a above A_MAX in %b (%h)", i_phase, $sampled(~a_in_range), $sampled(a_r));
 
 endmodule

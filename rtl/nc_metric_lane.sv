@@ -271,16 +271,16 @@ module nc_metric_lane
   // candidates inside the format and around the selected ring
   a_cand_in_format :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> &cand_in_format)
-  else $error("candidate rings outside the format or the span: %b", ~cand_in_format);
+  else $error("candidate rings outside the format or the span: %b", $sampled(~cand_in_format));
 
   // an index taken with e > 0 has one of its two top bits set
   a_root_normal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r[STAGE_ROOT_INDEX-1] |-> &root_normal)
-  else $error("root index under the normal range with e > 0 in candidates %b", ~root_normal);
+  else $error("root index under the normal range with e > 0 in %b", $sampled(~root_normal));
 
   a_sa_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[STAGE_ROOT] |-> &sa_in_range)
-  else $error("shift sa out of range in candidates %b (%h)", ~sa_in_range, sa_r[STAGE_ROOT]);
+  else $error("sa out of range in %b (%h)", $sampled(~sa_in_range), $sampled(sa_r[STAGE_ROOT]));
 
 endmodule

@@ -52,4 +52,16 @@ module nc_polar
   assert property (p_tag_latency)
   else $error("tag does not pass nc_polar in LAT_POLAR cycles");
 
+  // The clamp of nc_cordic is out of reach from the ports, because a 9-bit
+  // symbol at a saturated corner comes out at 597.
+  logic [LANES-1:0] mag_below_clamp;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_check_mag
+    assign mag_below_clamp[lane] = o_mag[lane] != '1;
+  end
+
+  a_mag_below_clamp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tag.valid |-> &mag_below_clamp)
+  else $error("magnitude clamp taken in lanes %b", $sampled(~mag_below_clamp));
+
 endmodule
