@@ -62,8 +62,10 @@ NC_UNIT_DIRS = dv/tests/unit/metric dv/tests/unit/unwrap dv/tests/unit/window
 EQ_TEST_DIRS = $(wildcard dv/tests/eq_top) $(wildcard dv/tests/unit/eq_*)
 TEST_DIRS = dv/tests/chain dv/tests/top $(EQ_TEST_DIRS) $(NC_UNIT_DIRS)
 
-# Neath-CPR's coverage folders, the equalizer's are taken from EQ_TEST_DIRS
-COVERAGE_DIRS = dv/tests/top $(NC_UNIT_DIRS)
+# Neath-CPR's unit runs reach no line, branch or cover point that its top-level
+# runs miss, so its coverage is taken from the top level alone. The equalizer's
+# folders are taken from EQ_TEST_DIRS.
+COVERAGE_DIRS = dv/tests/top
 MODEL_TESTS = dv/model/tests
 
 include tools/tools.mk

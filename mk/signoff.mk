@@ -26,15 +26,18 @@ formal:
 	$(PYTHON) dv/formal/run.py --build $(BUILD)/formal --jobs $(SIGNOFF_JOBS) || status=$$?; \
 	echo "formal: $$(($$(date +%s) - start)) s"; exit $$status
 
-# Neath-CPR's table, then the equalizer's once it has one
+# Neath-CPR's table, and the equalizer's once it has one
 MUTANT_BLOCKS = nc $(if $(wildcard dv/mutants/eq_mutants.csv),eq)
 
+# both tables at once, because each ends in a tail of its slowest tests
 mutants:
-	@start=$$(date +%s); status=0; \
+	@start=$$(date +%s); status=0; pids=; mkdir -p $(BUILD)/mutants; \
 	for block in $(MUTANT_BLOCKS); do \
 	  SIM_MODELS=$(abspath $(BUILD)/mutants/models) $(PYTHON) dv/mutants/run.py --block $$block \
-	    --build $(BUILD)/mutants/$$block --jobs $(SIGNOFF_JOBS) || status=1; \
+	    --build $(BUILD)/mutants/$$block --jobs $(SIGNOFF_JOBS) > $(BUILD)/mutants/$$block.log 2>&1 & pids="$$pids $$!"; \
 	done; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	cat $(addprefix $(BUILD)/mutants/,$(addsuffix .log,$(MUTANT_BLOCKS))); \
 	echo "mutants: $$(($$(date +%s) - start)) s"; exit $$status
 
 # adds the share of newly committed RTL files to the table, never rewrites a row

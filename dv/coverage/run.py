@@ -27,12 +27,6 @@ BLOCKS = {
            "waivers": "eq_cover_waivers.csv"},
 }
 EQ_PLAN_TITLE = "\n2x2 MIMO equalizer\n"
-FILELIST = REPO / "rtl" / "nc_top.f"
-EXCLUSIONS = HERE / "exclusions.csv"
-FILE_PREFIX = ""
-COVER_SOURCE = HERE / "nc_cover.sv"
-COVER_TOPLEVEL = "nc_top"
-COVER_WAIVERS = HERE / "cover_waivers.csv"
 TEST_PLAN = REPO / "doc" / "testplan.rst"
 PLAN_PART = "nc"
 GOAL = 90.0
@@ -73,7 +67,18 @@ def collect_runs(folders):
             if key in seen:
                 continue
             seen.add(key)
-            runs.append((folder, name, dict(section)))
+            runs.append((folder, name, dict(section, defines=shlex.join(defines))))
+
+    # Runs of one toplevel are built with the sources of them all, so that the bound
+    # checkers of a few runs cost no build of their own.
+    shared = defaultdict(dict)
+    for folder, name, section in runs:
+        for source in shlex.split(section.get("sources", "")) if name else []:
+            path = REPO / source if (REPO / source).exists() else Path(folder) / source
+            shared[section["toplevel"]][str(path)] = True
+    for folder, name, section in runs:
+        if name:
+            section["sources"] = shlex.join(shared[section["toplevel"]])
     return runs
 
 
@@ -127,22 +132,21 @@ def run_one(job, build, timeout, build_jobs):
         data if data.exists() else None)
 
 
+def coverage_entries(path):
+    """(fields, count) of each point of one Verilator coverage file."""
+    for line in Path(path).read_text(errors="replace").splitlines():
+        if line.startswith("C '"):
+            key, count = line[3:].rsplit("' ", 1)
+            yield dict(item.partition("\x02")[::2] for item in key.split("\x01")[1:]), int(count)
 
 
 def read_points(path):
     """(file, line, column, type, kind, span) -> count from one Verilator coverage file."""
     points = {}
-    for line in Path(path).read_text(errors="replace").splitlines():
-        if not line.startswith("C '"):
-            continue
-        key, count = line[3:].rsplit("' ", 1)
-        fields = {}
-        for item in key.split("\x01")[1:]:
-            name, _, value = item.partition("\x02")
-            fields[name] = value
+    for fields, count in coverage_entries(path):
         ident = (fields.get("f", ""), int(fields.get("l", 0)), fields.get("n", ""),
                  fields.get("t", ""), fields.get("o", ""), fields.get("S", ""))
-        points[ident] = points.get(ident, 0) + int(count)
+        points[ident] = points.get(ident, 0) + count
     return points
 
 
@@ -291,20 +295,13 @@ def report(points, build):
 def read_cover_points(path):
     """Cover point name -> count, for the cover properties and covergroup bins of the bind file."""
     points = {}
-    for line in Path(path).read_text(errors="replace").splitlines():
-        if not line.startswith("C '"):
-            continue
-        key, count = line[3:].rsplit("' ", 1)
-        fields = {}
-        for item in key.split("\x01")[1:]:
-            name, _, value = item.partition("\x02")
-            fields[name] = value
+    for fields, count in coverage_entries(path):
         if fields.get("t") not in ("user", "covergroup"):
             continue
         if Path(fields.get("f", "")).resolve() != COVER_SOURCE:
             continue
         name = fields["o"] if fields["t"] == "user" else fields["h"]
-        points[name] = points.get(name, 0) + int(count)
+        points[name] = points.get(name, 0) + count
     return points
 
 
