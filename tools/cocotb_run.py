@@ -10,6 +10,7 @@ import argparse
 import ast
 import configparser
 import fcntl
+import functools
 import hashlib
 import json
 import os
@@ -316,17 +317,12 @@ def replay_command(run, model_dir):
     return command + run["sources"] + [str(model_dir / "replay_tb.sv")]
 
 
-TOOL_VERSIONS = {}
-
-
+@functools.lru_cache(maxsize=None)
 def tool_version(tool):
-    if tool not in TOOL_VERSIONS:
-        try:
-            process = subprocess.run([tool, "--version"], capture_output=True, text=True)
-            TOOL_VERSIONS[tool] = process.stdout.strip()
-        except FileNotFoundError:
-            TOOL_VERSIONS[tool] = f"no {tool}"
-    return TOOL_VERSIONS[tool]
+    try:
+        return subprocess.run([tool, "--version"], capture_output=True, text=True).stdout.strip()
+    except FileNotFoundError:
+        return f"no {tool}"
 
 
 def model_key(run):
@@ -394,9 +390,8 @@ def build_model(run, models, jobs, timeout):
 
 
 def model_plusargs(run):
-    plusargs = [f"+{p}" for p in run["plusargs"]]
-    plusargs += [f"+verilator+seed+{run['seed']}"]
-    return plusargs + ["+verilator+rand+reset+2" if run["random_init"] else "+verilator+rand+reset+0"]
+    reset = "+verilator+rand+reset+2" if run["random_init"] else "+verilator+rand+reset+0"
+    return [f"+{p}" for p in run["plusargs"]] + [f"+verilator+seed+{run['seed']}", reset]
 
 
 def replay(run, model_dir, build_dir):
