@@ -363,8 +363,8 @@ field              QPSK    16-QAM  64-QAM  256-QAM
 ``ERRSH_CMA``      12      12      12      12
 ``ERRSH_RDE``      12      12      12      12
 ``ERRSH_DD``       0       0       0       0
-``CAR_N``          7       7       7       5
-``FAVG``           8       8       12      10
+``CAR_N``          7       7       5       5
+``FAVG``           12      8       10      10
 ``ZSH``            5       5       5       5
 ``FHOLD`` in DD    0       1       0       0
 =================  ======  ======  ======  =======
