@@ -40,7 +40,14 @@ SYNTH_BORDER_UNITS = $(foreach unit,$(SYNTH_ALL_UNITS),$(if $(SYNTH_KEEP_$(unit)
 PNR_LANES = 8
 PNR_DIR = $(BUILD)/pnr
 NC_PNR_UNITS = nc_csr nc_polar nc_fot nc_metric_cell nc_metric_lane nc_window nc_unwrap nc_out
-EQ_PNR_UNITS = nc_eq_csr nc_eq_taps nc_eq_grad nc_eq_fir nc_eq_err
+EQ_PNR_UNITS = nc_eq_csr nc_eq_taps nc_eq_grad nc_eq_fir nc_eq_search nc_eq_freq nc_eq_err
+
+# The error unit places two copies of the routed search as macros, from the
+# abstract and timing models that the search's layout writes.
+PNR_ABSTRACT_UNITS = nc_eq_search
+PNR_MACROS_nc_eq_err = nc_eq_search
+PNR_ABSTRACT = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/$(1)
+pnr_macro_libs = $(foreach macro,$(PNR_MACROS_$(1)),$(call PNR_ABSTRACT,$(macro))_WC.lib)
 PNR_UNITS ?= $(NC_PNR_UNITS) $(EQ_PNR_UNITS)
 PNR_JOBS ?= $(JOBS)
 
@@ -177,13 +184,24 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 pnr-report:
 	@$(PYTHON) syn/pnr_report.py $(PNR_DIR) $(PNR_UNITS)
 
+# a unit with macros of its own waits for their layouts, and lays out any missing one
+define PNR_MACRO_RULE
+$(call PNR_ABSTRACT,$(1)).lef:
+	$$(MAKE) pnr-$(1)
+endef
+$(foreach macro,$(PNR_ABSTRACT_UNITS),$(eval $(call PNR_MACRO_RULE,$(macro))))
+$(foreach unit,$(PNR_UNITS),$(if $(PNR_MACROS_$(unit)),\
+  $(eval pnr-$(unit): $(foreach macro,$(PNR_MACROS_$(unit)),$(call PNR_ABSTRACT,$(macro)).lef))))
+
 pnr-%:
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
-	@SYNTH_STAGES=$(abspath $(PNR_DIR))/$*/stages $(PNR_SYNTH) $* $(PNR_LANES) $(PNR_DIR)/$*/synth \
+	@SYNTH_STAGES=$(abspath $(PNR_DIR))/$*/stages SYNTH_BLACKBOX="$(PNR_MACROS_$*)" \
+	  SYNTH_MACRO_LIBS="$(call pnr_macro_libs,$*)" $(PNR_SYNTH) $* $(PNR_LANES) $(PNR_DIR)/$*/synth \
 	  $(call unit_words,$*)
 	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$* \
 	  WORK_HOME=$(abspath $(PNR_DIR))/$* NUM_CORES=$(PNR_JOBS) \
 	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR))/$*/synth/$*.v $(PNR_FLOW_VARS) finish \
+	  $(if $(filter $*,$(PNR_ABSTRACT_UNITS)),generate_abstract) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
 
 # Equivalence of each routed netlist with the RTL at the layout size. The
@@ -202,8 +220,10 @@ equiv:
 	@echo "unit cells result seconds" > $(EQUIV_DIR)/summary.txt
 	@failed=0; \
 	$(foreach unit,$(PNR_UNITS), \
-	  $(EQUIV_UNIT) $(unit) $(PNR_LANES) $(call PNR_NETLIST,$(unit)) $(PNR_DIR)/$(unit)/stages \
-	    $(EQUIV_DIR)/$(unit) $(call unit_words,$(unit)) >> $(EQUIV_DIR)/summary.txt || failed=$$((failed + 1)); \
+	  EQUIV_MACRO_LIBS="$(call pnr_macro_libs,$(unit))" \
+	  $(EQUIV_UNIT) $(unit) $(PNR_LANES) $(call PNR_NETLIST,$(unit)) \
+	    $(PNR_DIR)/$(unit)/stages $(EQUIV_DIR)/$(unit) $(call unit_words,$(unit)) >> $(EQUIV_DIR)/summary.txt \
+	    || failed=$$((failed + 1)); \
 	  tail -1 $(EQUIV_DIR)/summary.txt;) \
 	column -t $(EQUIV_DIR)/summary.txt; \
 	echo "equiv: $$failed of $(words $(PNR_UNITS)) failed"; \
@@ -212,8 +232,9 @@ equiv:
 equiv-%:
 	@mkdir -p $(EQUIV_DIR)
 	@echo "unit cells result seconds"
-	@$(EQUIV_UNIT) $* $(PNR_LANES) $(call PNR_NETLIST,$*) $(PNR_DIR)/$*/stages $(EQUIV_DIR)/$* \
-	  $(call unit_words,$*)
+	@EQUIV_MACRO_LIBS="$(call pnr_macro_libs,$*)" \
+	  $(EQUIV_UNIT) $* $(PNR_LANES) $(call PNR_NETLIST,$*) $(PNR_DIR)/$*/stages \
+	  $(EQUIV_DIR)/$* $(call unit_words,$*)
 
 # The synthesized top at 8 lanes in a plain testbench, from X and against the
 # model. The metric's lanes and cells stay modules of their own, as in make

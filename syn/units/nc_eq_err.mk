@@ -1,2 +1,27 @@
-# pins on every track of M4 and M5
+# The two carrier searches are the routed search, placed as macros from its
+# abstract and the timing models of each corner.
+NC_SEARCH_DIR = $(WORK_HOME)/../nc_eq_search/results/$(PLATFORM)/nc_eq_search/base
+export ADDITIONAL_LEFS += $(NC_SEARCH_DIR)/nc_eq_search.lef
+export ADDITIONAL_GDS = $(NC_SEARCH_DIR)/6_final.gds
+export WC_LIB_FILES += $(NC_SEARCH_DIR)/nc_eq_search_WC.lib
+export BC_LIB_FILES += $(NC_SEARCH_DIR)/nc_eq_search_BC.lib
+
+# The searches sit side by side along the top and the rest of the unit in the
+# rows below them, where both searches and the unit have their ports.
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 801 476
+export CORE_AREA = 2 2 799 474
+export MACRO_PLACEMENT_TCL = $(NC_REPO)/syn/place_macros.tcl
+export IO_CONSTRAINTS = $(NC_REPO)/syn/pins_bottom.tcl
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PDN_TCL = $(NC_REPO)/syn/pdn_macros.tcl
+
+# The port clock takes 400 ps, within the tree at BC (108 to 502 ps). The tree
+# is built out to the searches' own insertion and reaches 953 ps at WC, so the
+# inputs keep about 7,500 hold buffers. A figure near the WC tree would put
+# them on every output at BC instead.
+export NC_CLOCK_INSERTION = 400
+
+# Hold is repaired with 10 ps in hand, because the routed tree comes out
+# faster than its estimate, which left the search itself up to 2.7 ps short.
+export HOLD_SLACK_MARGIN = 10

@@ -1,0 +1,24 @@
+add_global_connection -net {VDD} -inst_pattern {.*} -pin_pattern {^VDD$} -power
+add_global_connection -net {VSS} -inst_pattern {.*} -pin_pattern {^VSS$} -ground
+global_connect
+set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
+
+# rails and stripes of the other units
+define_pdn_grid -name {top} -voltage_domains {CORE} -pins {M6}
+add_pdn_stripe -grid {top} -layer {M1} -width {0.018} -pitch {0.54} -offset {0} -followpins
+add_pdn_stripe -grid {top} -layer {M2} -width {0.018} -pitch {0.54} -offset {0} -followpins
+add_pdn_stripe -grid {top} -layer {M5} -width {0.12} -spacing {0.072} -pitch {5.4} -offset {0.300}
+add_pdn_stripe -grid {top} -layer {M6} -width {0.288} -spacing {0.096} -pitch {5.4} -offset {0.513}
+add_pdn_connect -grid {top} -layers {M1 M2}
+add_pdn_connect -grid {top} -layers {M2 M5}
+add_pdn_connect -grid {top} -layers {M5 M6}
+
+# register files, with power pins on M4
+define_pdn_grid -name {register_files} -voltage_domains {CORE} -macro -cells {fakeregfile_64x64} \
+  -halo {2.0 2.0 2.0 2.0}
+add_pdn_connect -grid {register_files} -layers {M4 M5}
+
+# hardened units, with power pins on M5 and the M6 stripes across them
+define_pdn_grid -name {hardened} -voltage_domains {CORE} -macro -cells {nc_eq_search} \
+  -halo {2.0 2.0 2.0 2.0}
+add_pdn_connect -grid {hardened} -layers {M5 M6}
