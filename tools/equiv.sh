@@ -50,9 +50,12 @@ cells=$(awk '
   NF >= 2 && $1 ~ /^[A-Za-z_][A-Za-z0-9_]*$/ && $2 ~ /^[\\A-Za-z_]/ && $0 ~ /\(/ { n++ }
   END { print n + 0 }' "$out/in/net.v")
 
-# reference from the RTL, macros as cells of their Liberty
+# Reference from the RTL, macros as cells of their Liberty. A hardened unit
+# is a cell of its timing model on both sides, so it is compared at its pins
+# as the macros are.
+libs="$EQUIV_LIBS ${EQUIV_MACRO_LIBS:-}"
 lib_args=()
-for lib in $EQUIV_LIBS; do
+for lib in $libs; do
   lib_args+=(--lib "$lib")
 done
 if ! gatesyn ref --top "$unit" "${lib_args[@]}" -D NC_LANES="$lanes" -D NC_ASAP7_MACROS \
@@ -85,7 +88,7 @@ input_paths:
   - ['in/net.v', 'in/ref.v.boxes']
 verilog_design1_top: '$unit'
 verilog_design2_top: '$unit'
-liberty_files: $(quoted_list $EQUIV_LIBS)
+liberty_files: $(quoted_list $libs)
 mode: replace
 golden_x: $golden_x
 coarse_cells: true

@@ -8,13 +8,17 @@ out=$3
 shift 3
 mkdir -p "$out"
 
+# models of hardened units come last, after the kit's macros
 lib_args=()
-for lib in $SYNTH_LIBS; do
+for lib in $SYNTH_LIBS ${SYNTH_MACRO_LIBS:-}; do
   lib_args+=(--lib "$lib")
 done
 keep_args=()
 for module in ${SYNTH_KEEP:-}; do
   keep_args+=(--keep "$module")
+done
+for module in ${SYNTH_BLACKBOX:-}; do
+  keep_args+=(--blackbox "$module")
 done
 stage_args=()
 if [ -n "${SYNTH_STAGES:-}" ]; then
@@ -52,7 +56,11 @@ if [ -n "${SYNTH_KEEP:-}" ]; then
   grep -qF 'across borders of modules is not known' <<<"$result" && borders=unknown
 fi
 # with kept modules the last section counts the whole design again
-macros=$(awk '/^=== design hierarchy ===/ {n = 0} $NF ~ /^fake(regfile|ram)/ {n += $1} END {print n + 0}' \
+macro_names="^(fake(regfile|ram)"
+for module in ${SYNTH_BLACKBOX:-}; do
+  macro_names+="|$module\$"
+done
+macros=$(awk -v names="$macro_names)" '/^=== design hierarchy ===/ {n = 0} $NF ~ names {n += $1} END {print n + 0}' \
   "$out/$unit.stat.txt")
 if [ -z "$cells" ] || [ -z "$slack" ]; then
   echo "$unit $lanes failed (no result note in $out/$unit.log: $result)"
