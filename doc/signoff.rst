@@ -12,10 +12,11 @@ proof or surviving mutant. The make rules are in ``mk/signoff.mk``, which the
 Coverage
 --------
 
-``dv/coverage/run.py`` makes every run of the ``runs.ini`` files of
-``dv/tests/unit/*`` and ``dv/tests/top`` through the cocotb runner's coverage
-mode, which replays each run's recorded ports on Verilator with line and
-branch coverage. All runs are built at 8 lanes, because the lines and
+``dv/coverage/run.py`` makes every run of ``dv/tests/top/runs.ini`` through
+the cocotb runner's coverage mode, which replays each run's recorded ports on
+Verilator with line and branch coverage. Neath-CPR's unit runs are left out,
+because they reach no line, branch or cover point that the top-level runs
+miss, and they still run in ``make test``. All runs are built at 8 lanes, because the lines and
 branches are the same at every lane count and the full-size build is far
 slower. Runs that then differ only in their lane count are taken once. Runs
 that start from a random state (``random_init``) are left out, because that
@@ -55,7 +56,9 @@ set a lane count other than 8 in their environment (``test_eq_err_full``) are
 left out of it, and run in ``make test`` only. Its cover points are those of
 the test plan's equalizer section, in ``dv/coverage/nc_eq_cover.sv`` bound
 into ``nc_eq_top``, checked by the same rules, and their waivers are rows of
-``dv/coverage/eq_cover_waivers.csv``.
+``dv/coverage/eq_cover_waivers.csv``. Runs of one toplevel are built from the
+sources of all of them, so the formal checkers bound in some runs of the
+equalizer's top are in all of its replays.
 
 Formal proofs
 -------------
@@ -242,10 +245,31 @@ output budgets as the top's ports.
 
 The equalizer is laid out beside it in the same way, from the same
 configuration and SDC, with its units read from ``rtl/nc_eq_top.f``:
-``nc_eq_csr``, ``nc_eq_taps``, ``nc_eq_grad``, ``nc_eq_fir`` and
-``nc_eq_err``. The delay-line RAMs of ``nc_eq_grad`` and ``nc_eq_err`` are
-``fakeregfile_64x64`` macros, as in ``nc_out``. The units of the two blocks
-are listed in ``NC_PNR_UNITS`` and ``EQ_PNR_UNITS`` of the Makefile.
+``nc_eq_csr``, ``nc_eq_taps``, ``nc_eq_grad``, ``nc_eq_fir``,
+``nc_eq_search``, ``nc_eq_freq`` and ``nc_eq_err``. The delay-line RAMs of
+``nc_eq_grad`` and ``nc_eq_err`` are ``fakeregfile_64x64`` macros, as in
+``nc_out``. The units of the two blocks are listed in ``NC_PNR_UNITS`` and
+``EQ_PNR_UNITS`` of the Makefile.
+
+The error unit ``nc_eq_err`` is 980,338 cells at 8 lanes and is laid out in
+two levels. Its carrier search ``nc_eq_search``, one instance per
+polarization, is most of it and is laid out first as a unit of its own. The
+search routes on M5 and below, brings its power out as M5 pins and has every
+port on the bottom edge, and the flow then writes an abstract LEF of the
+routed search and a timing model of each corner. The error unit is
+synthesized with the search kept as a black box timed by the WC model, and is
+laid out with the two searches placed as macros side by side along the top of
+its core (``syn/place_macros.tcl``, with its own power grid in
+``syn/pdn_macros.tcl``). The rest of the unit, with its two frequency
+estimates and the five register files of its delay line, is placed in the
+rows below, where every port lies. The frequency estimate ``nc_eq_freq`` is
+also laid out as a unit of its own. The clock tree of the error unit is built
+out to the searches' own insertion, which their models give, so its registers
+sit about 650 ps after the searches' clock pins at WC. ``make equiv`` compares
+each search at its pins as a cell of its timing model, as it does the
+register files, and proves the search against its own RTL in a separate run.
+A unit that places macros waits for their abstracts and lays out any that is
+missing.
 
 The ports are timed against a virtual clock that stands for the
 neighbouring registers on the same clock tree, so its insertion should match
@@ -369,18 +393,18 @@ empty HOME, at 8 lanes, on eight cores.
      - result
      - time
    * - ``make coverage``
-     - Neath-CPR: 15 runs merged, 100% of lines and 99.5% of branches over all
-       files, 80 of 80 cover points hit. Equalizer: 10 runs merged, 100% of
-       lines and 100% of branches over all files, two written exclusions, 62
-       of 62 cover points hit
-     - 890 s
+     - Neath-CPR: 12 runs merged, 100% of lines and 100% of branches over all
+       files, two written exclusions, 80 of 80 cover points hit. Equalizer: 10
+       runs merged, 100% of lines and 100% of branches over all files, two
+       written exclusions, 62 of 62 cover points hit
+     - 420 s
    * - ``make formal``
-     - 12 of 12 tasks passed (6 proofs by k-induction, 6 cover tasks)
-     - 190 s
+     - 14 of 14 tasks passed (7 proofs by k-induction, 7 cover tasks)
+     - 341 s, beside coverage
    * - ``make mutants``
      - Neath-CPR: 30 mutants, 25 killed, 4 proved equivalent by eqy, 1 waived.
        Equalizer: 30 mutants, 29 killed, 1 proved equivalent by eqy
-     - 311 s
+     - 279 s
 
 Mutants m07 and m08 widen a slice beyond its field, m13 moves a clamp to a
 value where both forms agree, and m24 only gates the RAM wrapper's

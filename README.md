@@ -89,13 +89,17 @@ CI runs `bash .ci/run`, which installs the Python packages and runs
 `make lint elab test coverage formal mutants`. Each cocotb test runs on a model built
 without assertions, and every run is then replayed cycle by cycle in a plain
 testbench with every assertion on, which fails on an assertion or on any
-output that differs from the recorded one (`tools/README.rst`). On a clean
-clone with an empty HOME, `.ci/run` passed in 1,822 s on eight cores
-(lint 177 s beside the others, elab 12, test 419, coverage 890, formal 190,
-mutants 311) and in 3,432 s on two cores held by `taskset` (lint 274 s
-beside the others, elab 9, test 1,168 with 250 tests passed, coverage 1,318,
-formal 251, mutants 686). The two-core run was made one commit earlier,
-before the delay line of the equalizer's error unit was kept idle in reset. `make synth`, `make pnr`,
+output that differs from the recorded one (`tools/README.rst`). Lint runs
+beside the other targets from the start, and the formal proofs beside
+coverage. On a clean clone with an empty HOME, `.ci/run` passed in 1,202 s on
+eight cores (elab 9 s, test 490 with 253 tests passed, coverage 420,
+mutants 279, and beside them lint 243 and formal 341) and in 3,720 s on two
+cores held by `taskset` while the other six cores were busy (elab 13,
+test 1,456, coverage 1,419, mutants 829, lint 359 and formal 905 beside
+them). Both times include the installation of the Python packages. The
+two-core run was made four commits earlier, before the QPSK and 64-QAM rows
+of the equalizer's settings table and the layout settings changed.
+`make synth`, `make pnr`,
 `make equiv` and `make gls` run outside CI. The tools behind these targets,
 their versions and the simulator modes are described in `tools/README.rst`,
 and the sign-off checks in `doc/signoff.rst`.
@@ -148,8 +152,9 @@ One metric cell is 2,205 cells and one lane about 14,500, so the 4,096 cells
 of a polarization make up 82% of its metric.
 
 Sign-off checks, described in `doc/signoff.rst`, run at 8 lanes: line and
-branch coverage of 100% and 99.5% over all RTL files and all 80 cover points
-of the test plan hit (`make coverage`), four k-induction proofs with their
+branch coverage of 100% and 100% over all RTL files, with two written
+exclusions, and all 80 cover points of the test plan hit (`make coverage`),
+five k-induction proofs with their
 cover checks (`make formal`), and 30 mutants of which 25 are killed, 4 proved
 equivalent and 1 waived (`make mutants`).
 
@@ -230,6 +235,14 @@ blind frequency estimate, gives the carrier phase of the decisions. The block
 has its own top (`nc_eq_top`, file list `rtl/nc_eq_top.f`), its own APB4 port
 and its own tests, and runs without Neath-CPR.
 
+The equalizer is complete and bit-exact to its model, and it is not yet
+released. It passes lint, elaboration, the tests, coverage, the formal proofs
+and the mutants in CI, and its full-size synthesis (`make synth`), its
+gate-level runs (`make gls`) and the chain into Neath-CPR pass. The layout of
+every unit meets its figures but the carrier search's, which misses hold by
+under 3 ps, and the routed proof of the search did not finish (known issues).
+The release waits for these two.
+
 ```
  i_x_smp, i_y_smp, i_valid (256 samples per polarization and clock)
    |
@@ -305,9 +318,9 @@ step sizes for 256-QAM and is printed only.
 
 | format | settings | Es/N0 (dB) | wrong DD decisions | with the true phase | phase error (degrees) |
 |---|---|---|---|---|---|
-| QPSK | table | 7.3 / 10.3 | 2.9 / 0.3% | 2.1 / 0.2% | 7.5 / 4.3 |
+| QPSK | table | 7.3 / 10.3 | 2.9 / 0.3% | 2.1 / 0.2% | 7.3 / 4.3 |
 | 16-QAM | table | 13.9 / 16.9 | 10.1 / 1.2% | 5.8 / 0.7% | 8.0 / 3.0 |
-| 64-QAM | table | 19.7 / 22.7 | 27.4 / 7.0% | 16.3 / 3.5% | 9.5 / 4.0 |
+| 64-QAM | table | 19.7 / 22.7 | 28.9 / 8.1% | 16.4 / 3.5% | 11.9 / 6.3 |
 | 256-QAM | table | 25.4 / 28.4 | 46.0 / 25.3% | 28.4 / 10.1% | 13.9 / 10.6 |
 | 256-QAM | 16-QAM step sizes | 25.4 / 28.4 | 62.6 / 54.8% | 49.1 / 38.3% | 14.0 / 13.6 |
 
@@ -346,31 +359,51 @@ by k-induction (`make formal`).
 `make pnr` lays the equalizer out beside Neath-CPR, unit by unit at 8 lanes
 from the same `syn/config.mk` and `syn/nc_top.sdc`, with its units read from
 `rtl/nc_eq_top.f`. The filter is laid out whole, because it is 390,152 cells
-at 8 lanes. The units below route with no DRC violation, the final design
-rule check finds nothing, and they meet setup and hold at both corners at
-480 MHz. `nc_eq_grad` and `nc_eq_err` have not been laid out (known issues).
-Slack is in ps.
+at 8 lanes. The error unit, 980,338 cells at 8 lanes, is laid out in two
+levels (`doc/signoff.rst`). Its carrier search `nc_eq_search`, one instance
+per polarization and most of the unit, is laid out first as a unit of its
+own, and the rest of `nc_eq_err` places both routed searches as macros from
+their abstract and timing models. The frequency estimate `nc_eq_freq` is also
+laid out alone. Every unit routes with no DRC violation and the final design
+rule check finds nothing. Every unit but the search meets setup and hold at
+both corners at 480 MHz, and the search misses hold by 0.94 ps at WC and
+2.66 ps at BC (known issues). Slack is in ps, and the area of `nc_eq_err`
+includes its macros.
 
 | unit | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | final check | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
-| nc_eq_csr | 25,028 | 2,589.4 | 28.2% | +832.31 | +44.72 | +1,041.96 | +20.58 | 0 | 0 | 0 |
-| nc_eq_taps | 182,965 | 18,618.8 | 56.5% | +89.81 | +54.21 | +831.90 | +18.74 | 0 | 0 | 0 |
+| nc_eq_csr | 24,949 | 2,577.4 | 28.1% | +646.70 | +48.06 | +995.93 | +12.32 | 0 | 0 | 0 |
+| nc_eq_taps | 166,401 | 17,175.1 | 52.1% | +88.94 | +41.31 | +814.16 | +15.78 | 0 | 0 | 0 |
+| nc_eq_grad (17 macros) | 622,318 | 80,616.3 | 50.2% | +161.16 | +30.88 | +1,023.92 | +14.58 | 0 | 0 | 0 |
 | nc_eq_fir | 458,917 | 57,412.6 | 49.3% | +280.78 | +43.76 | +958.79 | +12.04 | 0 | 0 | 0 |
+| nc_eq_search | 467,807 | 56,381.9 | 37.3% | +374.82 | -0.94 | +859.11 | -2.66 | 0 | 0 | 0 |
+| nc_eq_freq | 35,214 | 4,581.8 | 47.6% | +287.30 | +40.82 | +1,197.87 | +3.97 | 0 | 0 | 0 |
+| nc_eq_err (2 searches, 5 macros) | 170,431 | 331,202.0 | 88.1% | +191.46 | +34.73 | +797.79 | +9.74 | 0 | 0 | 0 |
 
 | unit | port clock (ps) | tree at WC (ps) | tree at BC (ps) | hold buffers | at inputs | at outputs |
 |---|---|---|---|---|---|---|
-| nc_eq_csr | 70 | 164 to 194 | 89 to 105 | 287 | 287 | 11 |
-| nc_eq_taps | 150 | 303 to 353 | 175 to 203 | 23,647 | 23,607 | 0 |
+| nc_eq_csr | 140 | 174 to 205 | 94 to 111 | 114 | 114 | 7 |
+| nc_eq_taps | 200 | 290 to 338 | 164 to 191 | 6,959 | 6,956 | 0 |
+| nc_eq_grad | 320 | 370 to 624 | 214 to 361 | 12,993 | 12,129 | 0 |
 | nc_eq_fir | 150 | 382 to 443 | 215 to 266 | 17,494 | 17,404 | 4 |
+| nc_eq_search | 410 | 632 to 722 | 346 to 397 | 4,033 | 1,967 | 0 |
+| nc_eq_freq | 165 | 164 to 196 | 91 to 110 | 294 | 271 | 17 |
+| nc_eq_err | 400 | 181 to 953 | 108 to 502 | 10,012 | 7,467 | 8 |
 
-`make equiv` proved each of these routed netlists equal to its RTL at 8 lanes
-with no x of the RTL taken as a free value.
+`make equiv` proved each of these routed netlists but the search's equal to
+its RTL at 8 lanes with no x of the RTL taken as a free value, with the
+searches and register files of `nc_eq_err` compared at their pins. The proof
+of the routed search did not finish (known issues).
 
 | unit | cells | result | seconds |
 |---|---|---|---|
-| nc_eq_csr | 23,786 | equal | 14 |
-| nc_eq_taps | 179,262 | equal | 123 |
+| nc_eq_csr | 23,707 | equal | 17 |
+| nc_eq_taps | 162,698 | equal | 146 |
+| nc_eq_grad | 607,563 | equal | 868 |
 | nc_eq_fir | 448,160 | equal | 1,700 |
+| nc_eq_search | 454,112 | not decided | |
+| nc_eq_freq | 33,941 | equal | 229 |
+| nc_eq_err | 161,722 | equal | 405 |
 
 `make gls` synthesized the equalizer's 8-lane top (1,984,095 cells, 248,038
 registers, 22 macros, the filter's lane kept as a module) and ran it from X
@@ -390,7 +423,7 @@ equal to the twin's.
 | The metric is 10.96 million cells per polarization (`make synth`), above the aim of half its former 19.3 million (9.7 million) | Two sizings were synthesized: the root form at the first word lengths (8-bit table root, 2 fractional bits of `a`) gave 13.0 million, and the swept word lengths gave 10.85 million with one fractional bit of `a` and 10.96 million with the integer `a` that is built. A coarser angle distance on top of them measured +0.24 dB for 256-QAM in pMAP, above its former +0.23 dB, and a 10-bit metric, which would change the reset bank, was only screened at 5x10^4 symbols. The cells are 82% of the metric. |
 | The block is 28.3 million cells, above the planned 5 to 15 million | The metric array is 21.9 million of it. |
 | 256-QAM misses 0.3 dB against the floating-point BPS in the Euclidean metric (+0.35 dB, pMAP +0.23 dB) | Five candidate rings are kept for area. Seven would give -0.01 dB (Euclidean) and +0.10 dB (pMAP). The requirement's 0.3 dB applies to 16- and 64-QAM, which hold it. |
-| `.ci/run` took 1,822 s on eight cores, 22 s above the 30 minutes aimed at (two cores: 3,432 s, within 60) | Coverage takes 890 s of it, because its Verilator builds of the replays compile at `-O1`, and the equalizer's tests gain little from the replay (its carrier search holds about 5,000 assertion instances). Building coverage's replays at `-O0` and one assertion over the phases and candidates of the search, as in Neath-CPR's metric, have not been tried. |
+| `.ci/run` took 3,720 s on two cores, 120 s above the hour asked for (eight cores: 1,202 s, within 30 minutes) | Tests, coverage and mutants each take about three times as long on two cores as on eight. The run was held to two cores while the other six ran layouts and proofs. The former run on the same terms took 3,432 s, with coverage and formal 1,569 s one after the other where they now take 1,419 s side by side, but its tests took 1,168 s against 1,456 s now. Two attempts were made. Coverage could replay the runs that `make test` records instead of running cocotb again, which would save about 410 s of CPU time, and has not been tried. |
 | Coverage is measured at 8 lanes only | A 128-lane Verilator build of the top does not finish on a 24 GB machine. The lines and branches are the same at both sizes. |
 | The random-commit test counts slips far from a switch instead of failing on them | At 20 dB, epochs drawn with N = 3 and pMAP slip on their own (6 in 52 commits, also in the model with no commit). Slips within 159 symbols of a switch fail the test. |
 | OpenROAD's own design rule check, run on the final layouts as DEF, reports 503 items in seven units where the flow's check of the same layouts reports none | Corner spacing items on M2 and M3 (129) come from its reading of the corner rule as the larger axis gap, and the min-width items (3) are routing patches that overlap a wider wire end, so neither is a violation (`doc/signoff.rst`). Corner spacing items on M4 and M6 (6) and end-of-line, keep-out and spacing items on M1 to M4 (365, nearly all between shapes of one net) have not been explained, although the platform's KLayout deck flags none of the places of OpenROAD's items in `nc_fot`. `nc_window` was not checked this way, because the machine ran out of memory when the check had reached 11 GB. |
@@ -399,17 +432,19 @@ equal to the twin's.
 | `nc_unwrap` keeps the 150 ps port clock and 242 output hold buffers (`make pnr`) | At 96 ps, about its own tree at WC, the outputs missed hold at BC by 1.7 ps, because the tree comes out at 43 to 51 ps there and the outputs leave straight from registers. A figure between the two has not been run. |
 | `nc_csr`, `nc_metric_lane` and `nc_polar` keep 173, 163 and 17 hold buffers at their inputs, and `nc_out` 2,039 at its ports (`make pnr`) | The figures of the first three lie below the trees that came out at WC, and figures nearer those trees have not been run. The tree of `nc_out` spans 117 to 205 ps at WC, so no figure suits both its early and late registers, and it keeps 150 ps. |
 | 256-QAM with a 200 MHz offset and the reset (16-QAM) step sizes gives 62.6 and 54.8% wrong DD decisions, against 46.0 and 25.3% with its own settings (`make eq-targets`, printed row) | The reset values suit 16-QAM, and software writes the row of the specification's settings table for another format. With an adaptation delay of 39 cycles this row lost DD at 25.4 dB; with the present 42 it holds on the same seed. |
-| The share of wrong DD decisions with a 200 MHz offset is well above that of a slicer given the true phase at 64- and 256-QAM (`make eq-targets`) | At the SNR of a BER of 1e-2, 27.4% against 16.3% at 64-QAM and 46.0% against 28.4% at 256-QAM, with an rms phase error of the carrier search of 9.5 and 13.9 degrees. Its window is at most 15 lanes over 30 search lanes, and the fourth-power frequency estimate was off by up to 75 MHz at 256-QAM. A wider search (a 4-bit `CAR_N` and 46 search lanes) would change the RTL and has not been made. Holding `F` in DD did not help 256-QAM. |
-| `nc_eq_grad` and `nc_eq_err` have not been laid out, so `make pnr` and `make equiv` do not pass for the equalizer | At 8 lanes `nc_eq_grad` is 504,578 cells with 17 macros and `nc_eq_err` 980,338 with 5, against 458,917 for the filter, which took 43 minutes on two threads. The run of `nc_eq_grad` reached +110.58 ps setup and +0.19 ps hold after global routing and was stopped in detailed routing, with the router at 7.7 GB. `nc_eq_err` needs to be laid out in parts, for example with the search's metric lanes as modules of their own. |
-| `nc_eq_taps`, `nc_eq_fir` and `nc_eq_csr` keep 150, 150 and 70 ps of port clock and carry many input hold buffers (`make pnr`) | The figures lie below each unit's own tree at WC (303 to 353 ps for the taps, 382 to 443 ps for the filter). Figures nearer each tree have not been run. |
+| The share of wrong DD decisions with a 200 MHz offset is well above that of a slicer given the true phase at 64- and 256-QAM (`make eq-targets`) | At the SNR of a BER of 1e-2, 28.9% against 16.4% at 64-QAM and 46.0% against 28.4% at 256-QAM, with an rms phase error of the carrier search of 11.9 and 13.9 degrees. Its window is at most 15 lanes over 30 search lanes, and the fourth-power frequency estimate was off by up to 75 MHz at 256-QAM. A wider search (a 4-bit `CAR_N` and 46 search lanes) would change the RTL and has not been made. Holding `F` in DD did not help 256-QAM. |
+| The equalizer's carrier search `nc_eq_search` misses hold by 0.94 ps at WC (input `i_sym_i[44]`) and 2.66 ps at BC (output `o_dd_i[42]`), so `make pnr` does not pass for the equalizer | The routed tree came out faster and with more skew (632 to 722 ps at WC) than its estimate (741 to 749 ps), and the search repairs hold with no margin. Two port clock figures were run (180 ps, stopped after the clock tree with 3,726 hold buffers, and 410 ps). A hold margin of 10 ps, as the error unit has, has not been run for the search, and would mean laying out the error unit again. |
+| `make equiv` does not decide the routed search (454,112 cells), so the proof of `nc_eq_err`, which compares the searches at their pins, rests on an unproved part | Four runs with the synthesis stages as hints ran out of memory at 8 to 9 GB while reading them, and two without hints found no relation between the registers in 2,800 s each. A run with more memory than the machine has beside other work has not been made. |
+| `nc_eq_err` carries 10,012 hold buffers, 7,467 at inputs (`make pnr`) | The clock tree of the unit is built out to the searches' own insertion, so its registers reach 953 ps at WC. A port clock near that tree would put the buffers on every output at BC. |
+| The carrier search routes only on M2 to M5, and the power grid of `nc_eq_err` warns of 19 missing M4 to M5 vias at the edge of one register file | The search's abstract leaves M6 free for the error unit's power stripes. The missing vias were not checked further, and the router's and the final design rule checks report nothing. |
+| `make -j pnr` can start `nc_eq_err` while the search is laid out again | `pnr-nc_eq_err` waits only for the search's abstract file. `make pnr` lists the search first, so a serial run is safe. |
+| `nc_eq_fir` keeps the 150 ps port clock and 17,404 input hold buffers (`make pnr`) | Its tree comes out at 382 to 443 ps at WC and 215 to 266 ps at BC. A figure just below the registers behind its outputs at BC, as the tap, register and gradient units have, has not been run. |
+| `nc_eq_taps`, `nc_eq_grad` and `nc_eq_csr` keep 6,956, 12,129 and 114 input hold buffers (`make pnr`) | Each port clock lies just below the earliest output at BC, so that the outputs need no hold buffers there, and below the unit's tree at WC (290 to 338, 370 to 624 and 174 to 205 ps). A higher figure would move buffers onto the outputs at BC. For the gradient unit, figures between 320 and about 336 ps have not been run. |
 | The CORDIC keeps two fractional bits, and its angle error grows to about 30 counts below a magnitude of 40 | It matters only for the inner rings of 256-QAM, and the 256-QAM figures above include it. |
-| `make eq-settings` has not run from start to finish with the present adaptation delay of 42 cycles | Its screen of candidate settings ran with the earlier delay of 39 cycles. Its confirmation of the chosen rows and their neighbours ran with 42, twice, and agrees with the table. |
 | The 16-QAM row of the settings table holds `F` in DD at its value from the last CMA beat, which scatters at `FAVG` 8 (one output held 415 MHz at 13.9 dB with a 200 MHz offset) | DD holds there, with 10.1% wrong decisions against 5.8% with the true phase (`make eq-targets`). |
+| The 64-QAM row that `make eq-settings` chooses (`CAR_N` 5, `FAVG` 10) gives 28.9 / 8.1% wrong DD decisions at 19.7 / 22.7 dB (`make eq-targets`), against 27.4 / 7.0% with the row it chose at an adaptation delay of 39 cycles (`CAR_N` 7, `FAVG` 12) | The sweep judges rows on seeds and SNR points of its own, where the two rows are within its 3% rule of each other (23.1% against 22.9% wrong decisions), and DD holds with either. |
 | In the chain of the equalizer and Neath-CPR, Neath-CPR's frequency tracker runs on the unconverged equalizer output during CMA and pulls in only about 450 beats after the equalizer opens (`make test`) | Neath-CPR stays at its reset settings in that test. Its frequency drifts to about -1.0 to -1.25 times the offset during CMA and overshoots before it settles, where a clean input pulls in within 296 to 339 beats. Holding the tracker until the equalizer opens would avoid it. In one channel of the model at 8 lanes the tracker locked falsely at about -6.6 times the offset for 2,600 beats, and no 8-lane chain run is in the suite. |
 | The chain test drives the equalizer at an input level of 40 rather than the nominal 48 | At 48 about 0.4% of input samples clip at 9 bits, which leaves about one decision error per 50 beats per polarization in the model at any SNR. |
-| An output saturation is counted in `SAT_COUNT_X`, `SAT_COUNT_Y` and `ERRORS.OUT_SAT` two cycles after the output cycle, where the model counts it in the output cycle | The interface allows any cycle within four, so reads within four cycles of a saturated output are compared only against that bound (`test_eq_meets.test_clear_meets_saturation`). Naming the cycle in the interface would let every read be compared exactly. |
-| The equalizer's tests do not gain from the replay of recorded runs | Its carrier search holds about 5,000 assertion instances at any lane count, and the replay's cost grows with each instance. One assertion over the phases of the argmin and over the candidates of the slicer, as in Neath-CPR's metric, would cut them. |
-| The magnitude clamp of `nc_cordic` is not reached by `make coverage` (99.5% of Neath-CPR's branches) | Only the run from a random start state reached it, and coverage replays recorded runs, which cannot reproduce a random start state. That run still runs in `make test`. |
 | The margin of `nc_eq_err` at full size is thin (+73 ps, `make synth`) | A build with registered copies of more settings per lane came out at -45 ps, so small changes can move it by about 120 ps. |
 | `nc_eq_taps` meets the clock at full size with 0 ps to spare (`make synth`) | Its worst path runs from the bank select into the step-size registers. |
 
