@@ -240,8 +240,8 @@ released. It passes lint, elaboration, the tests, coverage, the formal proofs
 and the mutants in CI, and its full-size synthesis (`make synth`), its
 gate-level runs (`make gls`) and the chain into Neath-CPR pass. The layout of
 every unit meets its figures but the carrier search's, which misses hold by
-under 3 ps, and the routed proof of the search did not finish (known issues).
-The release waits for these two.
+under 3 ps (known issues), and every routed unit is proved equal to its RTL.
+The release waits for the search's hold.
 
 ```
  i_x_smp, i_y_smp, i_valid (256 samples per polarization and clock)
@@ -390,10 +390,12 @@ includes its macros.
 | nc_eq_freq | 165 | 164 to 196 | 91 to 110 | 294 | 271 | 17 |
 | nc_eq_err | 400 | 181 to 953 | 108 to 502 | 10,012 | 7,467 | 8 |
 
-`make equiv` proved each of these routed netlists but the search's equal to
-its RTL at 8 lanes with no x of the RTL taken as a free value, with the
-searches and register files of `nc_eq_err` compared at their pins. The proof
-of the routed search did not finish (known issues).
+`make equiv` proved each of these routed netlists equal to its RTL at 8 lanes
+with no x of the RTL taken as a free value, with the searches and register
+files of `nc_eq_err` compared at their pins. The search's proof needs about
+11 GB and ran alone on one thread with a budget of 19 GB
+(`make equiv-nc_eq_search EQUIV_MEM_GB=19`), where runs limited to 8 and 9 GB
+ran out of memory.
 
 | unit | cells | result | seconds |
 |---|---|---|---|
@@ -401,7 +403,7 @@ of the routed search did not finish (known issues).
 | nc_eq_taps | 162,698 | equal | 146 |
 | nc_eq_grad | 607,563 | equal | 868 |
 | nc_eq_fir | 448,160 | equal | 1,700 |
-| nc_eq_search | 454,112 | not decided | |
+| nc_eq_search | 454,112 | equal | 1,120 |
 | nc_eq_freq | 33,941 | equal | 229 |
 | nc_eq_err | 161,722 | equal | 405 |
 
@@ -434,7 +436,6 @@ equal to the twin's.
 | 256-QAM with a 200 MHz offset and the reset (16-QAM) step sizes gives 62.6 and 54.8% wrong DD decisions, against 46.0 and 25.3% with its own settings (`make eq-targets`, printed row) | The reset values suit 16-QAM, and software writes the row of the specification's settings table for another format. With an adaptation delay of 39 cycles this row lost DD at 25.4 dB; with the present 42 it holds on the same seed. |
 | The share of wrong DD decisions with a 200 MHz offset is well above that of a slicer given the true phase at 64- and 256-QAM (`make eq-targets`) | At the SNR of a BER of 1e-2, 28.9% against 16.4% at 64-QAM and 46.0% against 28.4% at 256-QAM, with an rms phase error of the carrier search of 11.9 and 13.9 degrees. Its window is at most 15 lanes over 30 search lanes, and the fourth-power frequency estimate was off by up to 75 MHz at 256-QAM. A wider search (a 4-bit `CAR_N` and 46 search lanes) would change the RTL and has not been made. Holding `F` in DD did not help 256-QAM. |
 | The equalizer's carrier search `nc_eq_search` misses hold by 0.94 ps at WC (input `i_sym_i[44]`) and 2.66 ps at BC (output `o_dd_i[42]`), so `make pnr` does not pass for the equalizer | The routed tree came out faster and with more skew (632 to 722 ps at WC) than its estimate (741 to 749 ps), and the search repairs hold with no margin. Two port clock figures were run (180 ps, stopped after the clock tree with 3,726 hold buffers, and 410 ps). A hold margin of 10 ps, as the error unit has, has not been run for the search, and would mean laying out the error unit again. |
-| `make equiv` does not decide the routed search (454,112 cells), so the proof of `nc_eq_err`, which compares the searches at their pins, rests on an unproved part | Four runs with the synthesis stages as hints ran out of memory at 8 to 9 GB while reading them, and two without hints found no relation between the registers in 2,800 s each. A run with more memory than the machine has beside other work has not been made. |
 | `nc_eq_err` carries 10,012 hold buffers, 7,467 at inputs (`make pnr`) | The clock tree of the unit is built out to the searches' own insertion, so its registers reach 953 ps at WC. A port clock near that tree would put the buffers on every output at BC. |
 | The carrier search routes only on M2 to M5, and the power grid of `nc_eq_err` warns of 19 missing M4 to M5 vias at the edge of one register file | The search's abstract leaves M6 free for the error unit's power stripes. The missing vias were not checked further, and the router's and the final design rule checks report nothing. |
 | `make -j pnr` can start `nc_eq_err` while the search is laid out again | `pnr-nc_eq_err` waits only for the search's abstract file. `make pnr` lists the search first, so a serial run is safe. |
