@@ -382,3 +382,117 @@ taken, because the full-size synthesis of the unit showed the opposite.
        index among the least sums.
      - ``test_eq_err.test_every_mode_and_format``, and ``make synth`` of
        ``nc_eq_err``
+
+CD compensator
+--------------
+
+The plan of the CD compensator was reviewed before design work by a reviewer
+who had only the requirements and the plan, and who worked ordinary operation,
+limits, errors and mode changes through small floating-point and bit-true
+calculations. Its specification, as the arithmetic, timing and register rules
+and the package ``nc_cd_pkg``, was then reviewed before its RTL by a reviewer
+who had only the requirements and that specification, and who implemented the
+flow graph in floating point and in the stated fixed point. Compensator tests
+are under ``dv/tests/cd_top`` and ``dv/tests/unit/cd_fft``.
+
+The reviewers' calculations support these figures. The band-limited impulse
+response of 2,400 ps/nm spans 160 to 174 samples (roll-off 0.1 to 0.2), within
+the overlap of 257. The flow graph with ``cd_twiddle_exp`` equals the DFT to
+within 4e-14 at 512 and 32 points, with 1,208 non-trivial multiplies per
+transform at 512 points in five columns. No twiddle lies within 0.003 of a
+rounding tie. Random input at an rms of 64 counts leaves the forward bins with
+a peak of 4.4 sigma below full scale and an implementation SNR of about 46 dB
+at the output, against the 25.4 dB at which the penalty at 16-QAM and BER 1e-2
+would reach 0.3 dB. A frame that enters in cycle ``W`` reads its bank in
+``W + CD_HOLD``, so a load at the end of that cycle or later is safe.
+
+Findings on the plan
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - The 8-lane block cannot be laid out whole. A 32-point transform is
+       about 80,000 cells, the 64 complex multiplies of ``nc_cd_coef`` about
+       190,000, and the block about 0.5 million.
+     - medium
+     - The block is laid out unit by unit at 8 lanes from the same
+       configuration and SDC, and the README says so.
+     - not yet run: layout of the compensator follows its first build
+   * - The latency table counts too few twiddle columns, and a bank select in
+       the multiply's first stage would put that stage over 1.5 ns.
+     - low
+     - The flow graph has five multiplying columns at 512 points (19 cycles
+       per transform, 43 in all), and the frame's tag selects the coefficient
+       into a local register a stage before the multiply.
+     - latency in ``test_cd_gaps.test_latency_full_rate``, and ``make synth``
+       of ``nc_cd_fft`` and ``nc_cd_coef``
+   * - The pure delay is not transparent in fixed point, and a symmetric
+       output range would count every input of -256 as a saturation.
+     - low
+     - The reset bank is specified as a nominal delay, tests compare with the
+       twin and check order and count with impulse markers, and the output
+       saturates to the full 9-bit range.
+     - ``test_cd_corner.test_minimum_samples``,
+       ``test_cd_commit.test_random_commits``
+
+Findings on the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Halving was said never to saturate, but a difference of 8191 and -8192,
+       or a negated sum of -16384, halves to 8192. In a 32-point inverse with
+       8191 and -8192 at bins 0 and 16 the value would wrap, the output would
+       come out as -2048 for +2048, and no event would be raised.
+     - high
+     - A halving column saturates after its rounding, and the clamp counts as
+       a transform saturation.
+     - ``test_cd_fft`` (full-scale frames), ``test_cd_corner.test_full_scale``
+   * - A constant input of 32 counts or more, or a tone of that amplitude,
+       saturates the forward transform at 512 points, so a constant -256 under
+       the reset bank comes out as -16.
+     - medium
+     - The specification states the usable input (noise-like signals, DC and
+       strong tones removed upstream) and that the pure delay holds within it.
+       The -256 test uses isolated samples of -256 in random traffic.
+     - ``test_cd_corner.test_full_scale``,
+       ``test_cd_corner.test_minimum_samples``
+   * - No nominal input level was given, and 16-QAM with a roll-off of 0.1 at an
+       rms of 64 counts saturated the forward transform in 2 of 80 frames.
+     - medium
+     - The transform input is the sample times 8 rather than 16, and the output
+       is rounded by 3 bits, which gives 6 dB more headroom at a cost of about
+       0.6 dB of implementation SNR.
+     - ``make cd-sweep``, ``test_cd_stream.test_qam16_dispersion``
+   * - The access cycle did not include PREADY, so a commit whose access phase
+       fell in the wait state after reset would act twice and report an error
+       for the commit that took effect.
+     - medium
+     - The access cycle is the cycle with PSEL, PENABLE and PREADY high, and a
+       transfer acts once, there.
+     - ``test_cd_reset.test_setup_in_reset``,
+       ``test_cd_corner.test_commit_edges``
+   * - The write rule of ERRORS was stated twice, differently, for a write with
+       only the strobe of byte 1 high.
+     - medium
+     - ERRORS follows the byte-lane rule alone, and the rule for a low strobe
+       of byte 0 applies to CTRL and COMMIT only.
+     - ``test_cd_registers.test_strobes``
+   * - A clear in the cycle in which a beat enters left BEAT_COUNT undefined,
+       and the error table said a refused commit has no effect.
+     - low
+     - A clear loses every increment and flag due at the end of its access
+       cycle, and the error table lists what a refused commit records.
+     - ``test_cd_registers.test_clear_meets_events``
