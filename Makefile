@@ -158,6 +158,14 @@ eq-targets:
 eq-settings:
 	PYTHONPATH=dv/model $(PYTHON) -m eqmodel.settings
 
+# the CD compensator's word-length sweep and model targets, outside CI
+.PHONY: cd-sweep cd-targets
+cd-sweep:
+	PYTHONPATH=dv/model $(PYTHON) -m cdmodel.sweep
+
+cd-targets:
+	PYTHONPATH=dv/model $(PYTHON) -m cdmodel.targets
+
 synth:
 	@mkdir -p $(BUILD)/synth
 	@echo "unit lanes cells registers macros slack_ps borders worst_from worst_to" > $(BUILD)/synth/summary.txt
