@@ -11,3 +11,12 @@ lint_off -rule TICKCOUNT -file "*/nc_metric.sv"
 // The equalizer's register port serves every access alike, so its APB
 // protection input is not read.
 lint_off -rule UNUSEDSIGNAL -file "*/nc_eq_csr.sv" -match "*'i_pprot'*"
+
+// The CD compensator's register port serves every access alike, so its APB
+// protection input is not read.
+lint_off -rule UNUSEDSIGNAL -file "*/nc_cd_csr.sv" -match "*'i_pprot'*"
+
+// The CD compensator's transform is linted as a block of its own at full size,
+// and the hierarchical build renames each parameter set of it (nc_cd_fft_0),
+// which no longer matches its file name.
+lint_off -rule DECLFILENAME -file "*/nc_cd_fft.sv" -match "*'nc_cd_fft_*"
