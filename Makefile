@@ -9,6 +9,10 @@ FILELIST = rtl/nc_top.f
 EQ_TOP = nc_eq_top
 EQ_FILELIST = rtl/nc_eq_top.f
 
+# the CD compensator, likewise a block of its own
+CD_TOP = nc_cd_top
+CD_FILELIST = rtl/nc_cd_top.f
+
 SHIPPED_LANES = 128 8
 SDC = syn/nc_top.sdc
 
@@ -28,12 +32,19 @@ SYNTH_BORDER_LANES ?= 16
 # million cells flat at 128 lanes, so its lanes are kept in the same way.
 EQ_SYNTH_UNITS ?= nc_eq_fir nc_eq_taps nc_eq_csr nc_eq_err nc_eq_grad
 SYNTH_KEEP_nc_eq_fir = nc_eq_fir_lane
-synth_words = $(if $(filter $(1),$(EQ_SYNTH_UNITS)),-f $(EQ_FILELIST),$(RTL_WORDS))
+
+# The compensator's transform is built with its column stages kept, so that
+# one transform fits beside the others. The forward transform is the unit, and
+# the inverse differs only in the signs of its twiddle products.
+CD_SYNTH_UNITS ?= nc_cd_frame nc_cd_fft nc_cd_coef nc_cd_out nc_cd_csr
+SYNTH_KEEP_nc_cd_fft = nc_cd_fft_stage
+synth_words = $(if $(filter $(1),$(EQ_SYNTH_UNITS)),-f $(EQ_FILELIST),\
+  $(if $(filter $(1),$(CD_SYNTH_UNITS)),-f $(CD_FILELIST),$(RTL_WORDS)))
 
 # sources of one layout unit, by its prefix
-unit_words = $(if $(filter nc_eq_%,$(1)),-f $(EQ_FILELIST),$(RTL_WORDS))
+unit_words = $(if $(filter nc_eq_%,$(1)),-f $(EQ_FILELIST),$(if $(filter nc_cd_%,$(1)),-f $(CD_FILELIST),$(RTL_WORDS)))
 
-SYNTH_ALL_UNITS = $(SYNTH_UNITS) $(EQ_SYNTH_UNITS)
+SYNTH_ALL_UNITS = $(SYNTH_UNITS) $(EQ_SYNTH_UNITS) $(CD_SYNTH_UNITS)
 SYNTH_BORDER_UNITS = $(foreach unit,$(SYNTH_ALL_UNITS),$(if $(SYNTH_KEEP_$(unit)),$(unit)))
 
 # layout size and units
@@ -67,7 +78,8 @@ SLANG_WAIVERS = rtl/lint/slang.f
 # the long top-level runs first, the short unit runs fill the end
 NC_UNIT_DIRS = dv/tests/unit/metric dv/tests/unit/unwrap dv/tests/unit/window
 EQ_TEST_DIRS = $(wildcard dv/tests/eq_top) $(wildcard dv/tests/unit/eq_*)
-TEST_DIRS = dv/tests/chain dv/tests/top $(EQ_TEST_DIRS) $(NC_UNIT_DIRS)
+CD_TEST_DIRS = $(wildcard dv/tests/cd_top) $(wildcard dv/tests/unit/cd_*)
+TEST_DIRS = dv/tests/chain dv/tests/top $(EQ_TEST_DIRS) $(CD_TEST_DIRS) $(NC_UNIT_DIRS)
 
 # Neath-CPR's unit runs reach no line, branch or cover point that its top-level
 # runs miss, so its coverage is taken from the top level alone. The equalizer's
@@ -94,7 +106,7 @@ endif
 all: lint elab test
 
 # one target per tool and build, so that make -j runs them side by side
-LINT_TOPS = $(RTL_TOPS) $(if $(wildcard $(EQ_FILELIST)),$(EQ_TOP))
+LINT_TOPS = $(RTL_TOPS) $(if $(wildcard $(EQ_FILELIST)),$(EQ_TOP)) $(if $(wildcard $(CD_FILELIST)),$(CD_TOP))
 LINT_BUILDS = $(foreach lanes,$(SHIPPED_LANES),$(addsuffix .$(lanes),$(LINT_TOPS)))
 LINT_TARGETS = $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
 
@@ -109,11 +121,15 @@ lint: $(LINT_TARGETS)
 LINT_BLOCKS_nc_top = nc_metric_lane nc_metric_cell
 LINT_BLOCKS_nc_eq_top = nc_eq_fir_lane
 LINT_WORDS_nc_eq_top = -f $(EQ_FILELIST)
+LINT_BLOCKS_nc_cd_top = nc_cd_fft
+LINT_WORDS_nc_cd_top = -f $(CD_FILELIST)
 lint_words = $(or $(LINT_WORDS_$(1)),$(RTL_WORDS))
 
 comma = ,
 EQ_ELAB = echo "elab $(EQ_TOP)$(comma) $$lanes lanes"; \
 	$(ELAB_CHECK) --top $(EQ_TOP) -D NC_LANES=$$lanes -f $(EQ_FILELIST) || failed=$$((failed + 1));
+CD_ELAB = echo "elab $(CD_TOP)$(comma) $$lanes lanes"; \
+	$(ELAB_CHECK) --top $(CD_TOP) -D NC_LANES=$$lanes -f $(CD_FILELIST) || failed=$$((failed + 1));
 
 lint-verilator-%:
 	@echo "verilator lint $(basename $*), $(subst .,,$(suffix $*)) lanes"
@@ -138,6 +154,7 @@ elab:
 	    $(ELAB_CHECK) --top $$top -D NC_LANES=$$lanes $(RTL_WORDS) || failed=$$((failed + 1)); \
 	  done; \
 	  $(if $(wildcard $(EQ_FILELIST)),$(EQ_ELAB)) \
+	  $(if $(wildcard $(CD_FILELIST)),$(CD_ELAB)) \
 	done; \
 	echo "elab: $$failed failed"; \
 	test $$failed -eq 0
