@@ -26,8 +26,8 @@ formal:
 	$(PYTHON) dv/formal/run.py --build $(BUILD)/formal --jobs $(SIGNOFF_JOBS) || status=$$?; \
 	echo "formal: $$(($$(date +%s) - start)) s"; exit $$status
 
-# Neath-CPR's table, and the equalizer's once it has one
-MUTANT_BLOCKS = nc $(if $(wildcard dv/mutants/eq_mutants.csv),eq)
+# Neath-CPR's table, and each companion block's once it has one
+MUTANT_BLOCKS = nc $(if $(wildcard dv/mutants/eq_mutants.csv),eq) $(if $(wildcard dv/mutants/cd_mutants.csv),cd)
 
 # both tables at once, because each ends in a tail of its slowest tests
 mutants:
@@ -44,3 +44,4 @@ mutants:
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py --append
 	$(PYTHON) dv/mutants/draw.py --block eq --append
+	$(PYTHON) dv/mutants/draw.py --block cd --append

@@ -49,11 +49,21 @@ EQ_TESTS = {
 EQ_DEFAULT_TEST = "eq_top:test_eq_stream"
 EQ_UNITS = {}
 
+# the compensator's table, from its own files
+CD_TESTS = {
+    "nc_cd_frame": "cd_top:test_cd_gaps",
+    "nc_cd_csr": "cd_top:test_cd_registers",
+}
+CD_DEFAULT_TEST = "cd_top:test_cd_corner"
+CD_UNITS = {"nc_cd_fft_stage": "nc_cd_fft"}
+
 BLOCKS = {
-    "nc": {"table": HERE / "mutants.csv", "files": re.compile(r"rtl/nc_(?!eq_)[^/]+\.sv"),
+    "nc": {"table": HERE / "mutants.csv", "files": re.compile(r"rtl/nc_(?!eq_|cd_)[^/]+\.sv"),
            "tests": TESTS, "default_test": DEFAULT_TEST, "units": None, "prefix": "m"},
     "eq": {"table": HERE / "eq_mutants.csv", "files": re.compile(r"rtl/nc_eq_[^/]+\.sv"),
            "tests": EQ_TESTS, "default_test": EQ_DEFAULT_TEST, "units": EQ_UNITS, "prefix": "e"},
+    "cd": {"table": HERE / "cd_mutants.csv", "files": re.compile(r"rtl/nc_cd_[^/]+\.sv"),
+           "tests": CD_TESTS, "default_test": CD_DEFAULT_TEST, "units": CD_UNITS, "prefix": "c"},
 }
 
 # unit that owns each file

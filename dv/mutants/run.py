@@ -26,6 +26,7 @@ REPO = HERE.parent.parent
 BLOCKS = {
     "nc": {"prefix": "", "filelist": "nc_top.f"},
     "eq": {"prefix": "eq_", "filelist": "nc_eq_top.f"},
+    "cd": {"prefix": "cd_", "filelist": "nc_cd_top.f"},
 }
 RUNNER = REPO / "tools" / "cocotb_run.py"
 LANES_DEFINE = "NC_LANES=8"
