@@ -277,3 +277,35 @@ async def test_staging_during_traffic(dut):
         await env.read(env.regs.coef(int(index)))
     await env.drain()
     env.check()
+
+
+@cocotb.test()
+async def test_saturation_counters(dut):
+    """Each saturation counter reads its own count when places and polarizations count differently."""
+    env = CdEnv(dut)
+    await env.start()
+    env.watchdog(8 * env.fft_n + 6000)
+    rng = np.random.default_rng(23)
+    n_beats = 6
+    loud = np.full((n_beats, env.samples), 255, dtype=np.int64)
+    quiet = np.zeros((n_beats, env.samples), dtype=np.int64)
+
+    # X alone saturates its forward transform under the reset bank
+    env.send([loud, loud, quiet, quiet])
+    await env.drain()
+
+    # Y alone saturates the multiply under a delay of gain 2
+    await env.stage(delay_set(env.config, 508))
+    await env.commit()
+    await env.wait_idle()
+    noise = [rng.integers(-256, 256, size=(n_beats, env.samples)) for _ in range(2)]
+    env.send([np.zeros_like(noise[0]), np.zeros_like(noise[0]), noise[0], noise[1]])
+    await env.drain()
+
+    values = await env.read_counters()
+    counts = [values[name] for name in values if name.startswith("SAT_COUNT_")]
+    if len(set(counts)) < 4 or counts[0] == counts[1]:
+        env.fail(f"the stimulus did not give the places different counts: {counts}")
+    env.log.info(f"measured: {', '.join(f'{name} {values[name]}' for name in values if 'SAT' in name)}")
+    await env.drain()
+    env.check()
