@@ -58,7 +58,7 @@ EQ_PNR_UNITS = nc_eq_csr nc_eq_taps nc_eq_grad nc_eq_fir nc_eq_search nc_eq_freq
 PNR_ABSTRACT_UNITS = nc_eq_search
 PNR_MACROS_nc_eq_err = nc_eq_search
 PNR_ABSTRACT = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/$(1)
-pnr_macro_libs = $(foreach macro,$(PNR_MACROS_$(1)),$(call PNR_ABSTRACT,$(macro))_WC.lib)
+pnr_macro_libs = $(foreach macro,$(PNR_MACROS_$(1)),$(abspath $(call PNR_ABSTRACT,$(macro))_WC.lib))
 PNR_UNITS ?= $(NC_PNR_UNITS) $(EQ_PNR_UNITS)
 PNR_JOBS ?= $(JOBS)
 
@@ -209,14 +209,18 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 pnr-report:
 	@$(PYTHON) syn/pnr_report.py $(PNR_DIR) $(PNR_UNITS)
 
-# a unit with macros of its own waits for their layouts, and lays out any missing one
+# A unit with macros of its own waits for the whole layout of each macro that
+# the same call lays out, because that layout deletes the old abstract first
+# and writes the new one last. Otherwise it lays out any missing abstract.
 define PNR_MACRO_RULE
 $(call PNR_ABSTRACT,$(1)).lef:
 	$$(MAKE) pnr-$(1)
 endef
 $(foreach macro,$(PNR_ABSTRACT_UNITS),$(eval $(call PNR_MACRO_RULE,$(macro))))
-$(foreach unit,$(PNR_UNITS),$(if $(PNR_MACROS_$(unit)),\
-  $(eval pnr-$(unit): $(foreach macro,$(PNR_MACROS_$(unit)),$(call PNR_ABSTRACT,$(macro)).lef))))
+pnr_macro_laid = $(or $(filter pnr-$(1),$(MAKECMDGOALS)),$(and $(filter pnr,$(MAKECMDGOALS)),$(filter $(1),$(PNR_UNITS))))
+pnr_macro_deps = $(foreach macro,$(PNR_MACROS_$(1)),\
+  $(if $(call pnr_macro_laid,$(macro)),pnr-$(macro),$(call PNR_ABSTRACT,$(macro)).lef))
+$(foreach unit,$(PNR_UNITS),$(if $(PNR_MACROS_$(unit)),$(eval pnr-$(unit): $(call pnr_macro_deps,$(unit)))))
 
 pnr-%:
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*

@@ -268,8 +268,10 @@ out to the searches' own insertion, which their models give, so its registers
 sit about 650 ps after the searches' clock pins at WC. ``make equiv`` compares
 each search at its pins as a cell of its timing model, as it does the
 register files, and proves the search against its own RTL in a separate run.
-A unit that places macros waits for their abstracts and lays out any that is
-missing.
+A unit that places macros waits for the whole layout of each macro that the
+same make call lays out, because that layout deletes the old abstract first
+and writes the new one last, so ``make -j pnr`` keeps the order of a serial
+run. Otherwise it lays out any abstract that is missing.
 
 The ports are timed against a virtual clock that stands for the
 neighbouring registers on the same clock tree, so its insertion should match
@@ -282,7 +284,11 @@ insertion, and one figure serves both corners. Input hold is tightest at WC,
 where a figure below the tree needs hold buffers at the inputs, and output
 hold at BC, where a figure above the tree needs them at the outputs. Each
 unit's settings give its figure, the tree that it gave and the ports that
-still need hold buffers.
+still need hold buffers. Hold is repaired last after global routing, against
+the tree as its estimate gives it. The routed tree of ``nc_eq_search`` came
+out about 31 ps earlier at BC than that estimate, so its decision outputs,
+which leave straight from registers, miss hold at BC by 2.02 ps even with a
+10 ps hold margin (``make pnr``).
 
 A unit passes when every net is routed, the router reports no DRC violation
 during routing, the router's design rule check of the final layout (fill

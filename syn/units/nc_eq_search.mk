@@ -10,10 +10,16 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.45
 
-# The port clock takes 410 ps, between the routed tree at BC (346 to 397 ps)
-# and at WC (632 to 722 ps), and 1,967 hold buffers stay at the inputs. At
-# 180 ps the flow had put 3,726 hold buffers in after the tree was built,
-# against 1,520 at this figure. The routed tree comes out faster than its
-# estimate (741 to 749 ps at WC), which leaves the outputs 2.7 ps short of
-# hold at BC and one input 0.9 ps short at WC.
+# The port clock takes 410 ps, between the routed tree at BC (346 to 398 ps)
+# and at WC (633 to 721 ps), so about 2,000 hold buffers stay at the inputs,
+# and the decision outputs, which leave straight from registers, have only
+# their clock-to-output delay to meet hold at BC. At 180 ps the flow had put
+# 3,726 hold buffers in after the tree was built, against 1,520 at this
+# figure with no hold margin.
 export NC_CLOCK_INSERTION = 410
+
+# Hold is repaired with 10 ps in hand, which clears the inputs at WC. The
+# decision outputs still end 2.0 ps short at BC, because the routed tree
+# there comes out about 31 ps earlier than the repair after global routing
+# sees it (378 to 436 ps), which is more than the margin covers.
+export HOLD_SLACK_MARGIN = 10

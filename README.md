@@ -239,8 +239,9 @@ The equalizer is complete and bit-exact to its model, and it is not yet
 released. It passes lint, elaboration, the tests, coverage, the formal proofs
 and the mutants in CI, and its full-size synthesis (`make synth`), its
 gate-level runs (`make gls`) and the chain into Neath-CPR pass. The layout of
-every unit meets its figures but the carrier search's, which misses hold by
-under 3 ps (known issues), and every routed unit is proved equal to its RTL.
+every unit meets its figures but the carrier search's, which misses hold at
+BC by 2.0 ps (`make pnr`, known issues), and every routed unit is proved equal
+to its RTL.
 The release waits for the search's hold.
 
 ```
@@ -366,8 +367,8 @@ own, and the rest of `nc_eq_err` places both routed searches as macros from
 their abstract and timing models. The frequency estimate `nc_eq_freq` is also
 laid out alone. Every unit routes with no DRC violation and the final design
 rule check finds nothing. Every unit but the search meets setup and hold at
-both corners at 480 MHz, and the search misses hold by 0.94 ps at WC and
-2.66 ps at BC (known issues). Slack is in ps, and the area of `nc_eq_err`
+both corners at 480 MHz, and the search misses hold at BC by 2.02 ps (`make
+pnr`, known issues). Slack is in ps, and the area of `nc_eq_err`
 includes its macros.
 
 | unit | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | final check | unrouted |
@@ -376,9 +377,9 @@ includes its macros.
 | nc_eq_taps | 166,401 | 17,175.1 | 52.1% | +88.94 | +41.31 | +814.16 | +15.78 | 0 | 0 | 0 |
 | nc_eq_grad (17 macros) | 622,318 | 80,616.3 | 50.2% | +161.16 | +30.88 | +1,023.92 | +14.58 | 0 | 0 | 0 |
 | nc_eq_fir | 458,917 | 57,412.6 | 49.3% | +280.78 | +43.76 | +958.79 | +12.04 | 0 | 0 | 0 |
-| nc_eq_search | 467,807 | 56,381.9 | 37.3% | +374.82 | -0.94 | +859.11 | -2.66 | 0 | 0 | 0 |
+| nc_eq_search | 467,833 | 56,383.5 | 37.3% | +374.45 | +14.86 | +929.99 | -2.02 | 0 | 0 | 0 |
 | nc_eq_freq | 35,214 | 4,581.8 | 47.6% | +287.30 | +40.82 | +1,197.87 | +3.97 | 0 | 0 | 0 |
-| nc_eq_err (2 searches, 5 macros) | 170,431 | 331,202.0 | 88.1% | +191.46 | +34.73 | +797.79 | +9.74 | 0 | 0 | 0 |
+| nc_eq_err (2 searches, 5 macros) | 172,256 | 331,216.0 | 88.1% | +102.90 | +16.89 | +776.50 | +11.68 | 0 | 0 | 0 |
 
 | unit | port clock (ps) | tree at WC (ps) | tree at BC (ps) | hold buffers | at inputs | at outputs |
 |---|---|---|---|---|---|---|
@@ -386,14 +387,14 @@ includes its macros.
 | nc_eq_taps | 200 | 290 to 338 | 164 to 191 | 6,959 | 6,956 | 0 |
 | nc_eq_grad | 320 | 370 to 624 | 214 to 361 | 12,993 | 12,129 | 0 |
 | nc_eq_fir | 150 | 382 to 443 | 215 to 266 | 17,494 | 17,404 | 4 |
-| nc_eq_search | 410 | 632 to 722 | 346 to 397 | 4,033 | 1,967 | 0 |
+| nc_eq_search | 410 | 633 to 721 | 346 to 398 | 4,060 | 1,966 | 0 |
 | nc_eq_freq | 165 | 164 to 196 | 91 to 110 | 294 | 271 | 17 |
-| nc_eq_err | 400 | 181 to 953 | 108 to 502 | 10,012 | 7,467 | 8 |
+| nc_eq_err | 400 | 125 to 865 | 84 to 470 | 10,751 | 8,428 | 0 |
 
 `make equiv` proved each of these routed netlists equal to its RTL at 8 lanes
 with no x of the RTL taken as a free value, with the searches and register
 files of `nc_eq_err` compared at their pins. The search's proof needs about
-11 GB and ran alone on one thread with a budget of 19 GB
+11 GB (10.6 GB at its peak) and ran alone on one thread with a budget of 19 GB
 (`make equiv-nc_eq_search EQUIV_MEM_GB=19`), where runs limited to 8 and 9 GB
 ran out of memory.
 
@@ -403,9 +404,9 @@ ran out of memory.
 | nc_eq_taps | 162,698 | equal | 146 |
 | nc_eq_grad | 607,563 | equal | 868 |
 | nc_eq_fir | 448,160 | equal | 1,700 |
-| nc_eq_search | 454,112 | equal | 1,120 |
+| nc_eq_search | 454,138 | equal | 1,243 |
 | nc_eq_freq | 33,941 | equal | 229 |
-| nc_eq_err | 161,722 | equal | 405 |
+| nc_eq_err | 163,547 | equal | 214 |
 
 `make gls` synthesized the equalizer's 8-lane top (1,984,095 cells, 248,038
 registers, 22 macros, the filter's lane kept as a module) and ran it from X
@@ -435,10 +436,9 @@ equal to the twin's.
 | `nc_csr`, `nc_metric_lane` and `nc_polar` keep 173, 163 and 17 hold buffers at their inputs, and `nc_out` 2,039 at its ports (`make pnr`) | The figures of the first three lie below the trees that came out at WC, and figures nearer those trees have not been run. The tree of `nc_out` spans 117 to 205 ps at WC, so no figure suits both its early and late registers, and it keeps 150 ps. |
 | 256-QAM with a 200 MHz offset and the reset (16-QAM) step sizes gives 62.6 and 54.8% wrong DD decisions, against 46.0 and 25.3% with its own settings (`make eq-targets`, printed row) | The reset values suit 16-QAM, and software writes the row of the specification's settings table for another format. With an adaptation delay of 39 cycles this row lost DD at 25.4 dB; with the present 42 it holds on the same seed. |
 | The share of wrong DD decisions with a 200 MHz offset is well above that of a slicer given the true phase at 64- and 256-QAM (`make eq-targets`) | At the SNR of a BER of 1e-2, 28.9% against 16.4% at 64-QAM and 46.0% against 28.4% at 256-QAM, with an rms phase error of the carrier search of 11.9 and 13.9 degrees. Its window is at most 15 lanes over 30 search lanes, and the fourth-power frequency estimate was off by up to 75 MHz at 256-QAM. A wider search (a 4-bit `CAR_N` and 46 search lanes) would change the RTL and has not been made. Holding `F` in DD did not help 256-QAM. |
-| The equalizer's carrier search `nc_eq_search` misses hold by 0.94 ps at WC (input `i_sym_i[44]`) and 2.66 ps at BC (output `o_dd_i[42]`), so `make pnr` does not pass for the equalizer | The routed tree came out faster and with more skew (632 to 722 ps at WC) than its estimate (741 to 749 ps), and the search repairs hold with no margin. Two port clock figures were run (180 ps, stopped after the clock tree with 3,726 hold buffers, and 410 ps). A hold margin of 10 ps, as the error unit has, has not been run for the search, and would mean laying out the error unit again. |
-| `nc_eq_err` carries 10,012 hold buffers, 7,467 at inputs (`make pnr`) | The clock tree of the unit is built out to the searches' own insertion, so its registers reach 953 ps at WC. A port clock near that tree would put the buffers on every output at BC. |
+| The equalizer's carrier search `nc_eq_search` misses hold by 2.02 ps at BC (output `o_dd_i[42]` and 21 more decision outputs), so `make pnr` does not pass for the equalizer | The decision outputs leave straight from registers near the early end of the BC tree, and the routed tree at BC comes out about 31 ps earlier (346 to 398 ps) than the repair after global routing sees it (378 to 436 ps), where these outputs met hold by 30 ps and got no hold buffers. The 10 ps hold margin that the search now has cleared its miss at WC (input `i_sym_i[44]`, 0.94 ps with no margin) and took the miss at BC from 2.66 ps to 2.02 ps. The router's option that has the port clock follow the tree gives the virtual clock one latency for both corners (379 to 744 ps on the globally routed search), under which all 290 outputs missed hold at BC by up to 304 ps and WC setup fell to +73 ps, so it was not laid out. A margin above the shift of about 32 ps, or a port clock about 30 ps lower, has not been run. |
+| `nc_eq_err` carries 10,751 hold buffers, 8,428 at inputs (`make pnr`) | The clock tree of the unit is built out to the searches' own insertion, so its registers reach 865 ps at WC. A port clock near that tree would put the buffers on every output at BC. |
 | The carrier search routes only on M2 to M5, and the power grid of `nc_eq_err` warns of 19 missing M4 to M5 vias at the edge of one register file | The search's abstract leaves M6 free for the error unit's power stripes. The missing vias were not checked further, and the router's and the final design rule checks report nothing. |
-| `make -j pnr` can start `nc_eq_err` while the search is laid out again | `pnr-nc_eq_err` waits only for the search's abstract file. `make pnr` lists the search first, so a serial run is safe. |
 | `nc_eq_fir` keeps the 150 ps port clock and 17,404 input hold buffers (`make pnr`) | Its tree comes out at 382 to 443 ps at WC and 215 to 266 ps at BC. A figure just below the registers behind its outputs at BC, as the tap, register and gradient units have, has not been run. |
 | `nc_eq_taps`, `nc_eq_grad` and `nc_eq_csr` keep 6,956, 12,129 and 114 input hold buffers (`make pnr`) | Each port clock lies just below the earliest output at BC, so that the outputs need no hold buffers there, and below the unit's tree at WC (290 to 338, 370 to 624 and 174 to 205 ps). A higher figure would move buffers onto the outputs at BC. For the gradient unit, figures between 320 and about 336 ps have not been run. |
 | The CORDIC keeps two fractional bits, and its angle error grows to about 30 counts below a magnitude of 40 | It matters only for the inner rings of 256-QAM, and the 256-QAM figures above include it. |
