@@ -16,9 +16,9 @@ export IO_CONSTRAINTS = $(NC_REPO)/syn/pins_bottom.tcl
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PDN_TCL = $(NC_REPO)/syn/pdn_macros.tcl
 
-# The port clock takes 400 ps, within the tree at BC (84 to 470 ps). The tree
-# is built out to the searches' own insertion and reaches 865 ps at WC, so the
-# inputs keep about 8,400 hold buffers. A figure near the WC tree would put
+# The port clock takes 400 ps, within the tree at BC (92 to 494 ps). The tree
+# is built out to the searches' own insertion and reaches 892 ps at WC, so the
+# inputs keep about 9,600 hold buffers. A figure near the WC tree would put
 # them on every output at BC instead.
 export NC_CLOCK_INSERTION = 400
 
