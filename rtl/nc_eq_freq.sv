@@ -14,6 +14,10 @@ module nc_eq_freq
 );
 
   localparam int DIFFS = SEARCH_LANES - 1;
+  localparam int Z4_LOW_W = Z4_W / 2;
+  localparam int Z4_HIGH_W = Z4_W - Z4_LOW_W;
+  localparam int SUM_LOW_W = Z4_LOW_W + $clog2(DIFFS);
+  localparam int SUM_HIGH_W = Z4_HIGH_W + $clog2(DIFFS);
 
   localparam int Z_W = DIFF_W;
   localparam int Z_ROUND_W = Z_W + 1;
@@ -58,7 +62,8 @@ module nc_eq_freq
 
   typedef logic signed [CORDIC_W-1:0] coord_t;
   typedef logic signed [FACC_W-1:0] facc_t;
-  typedef logic signed [FSUM_W-1:0] fsum_t;
+  typedef logic [SUM_LOW_W-1:0] sum_low_t;
+  typedef logic signed [SUM_HIGH_W-1:0] sum_high_t;
   typedef logic signed [SQ2_PART_W-1:0] sq2_part_t;
 
   // one half of a two-cycle add or subtract
@@ -129,10 +134,14 @@ module nc_eq_freq
   logic signed [     Z4_W-1:0] z4_q_r       [                 DIFFS];
   logic signed [    SQ2_W-1:0] z4_i_wide    [                 DIFFS];
   logic signed [    SQ2_W-1:0] z4_q_wide    [                 DIFFS];
-  fsum_t                       sum_i;
-  fsum_t                       sum_q;
-  fsum_t                       sum_i_r;
-  fsum_t                       sum_q_r;
+  sum_low_t                    sum_low_i;
+  sum_low_t                    sum_low_q;
+  sum_high_t                   sum_high_i;
+  sum_high_t                   sum_high_q;
+  sum_low_t                    sum_low_i_r;
+  sum_low_t                    sum_low_q_r;
+  sum_high_t                   sum_high_i_r;
+  sum_high_t                   sum_high_q_r;
 
   // averaging register
   logic        [   FAVG_W-1:0] acc_favg_r;
@@ -263,19 +272,27 @@ module nc_eq_freq
     end
   end
 
-  // sum over the lanes
+  // The lanes are summed as the low and the high half of z4 apart, and the
+  // averaging register joins the two sums, because one carry chain over the
+  // whole sum does not meet the clock at full size.
   always_comb begin
-    sum_i = '0;
-    sum_q = '0;
+    sum_low_i  = '0;
+    sum_low_q  = '0;
+    sum_high_i = '0;
+    sum_high_q = '0;
     for (int lane = 0; lane < DIFFS; lane++) begin
-      sum_i += FSUM_W'(z4_i_r[lane]);
-      sum_q += FSUM_W'(z4_q_r[lane]);
+      sum_low_i += SUM_LOW_W'(z4_i_r[lane][Z4_LOW_W-1:0]);
+      sum_low_q += SUM_LOW_W'(z4_q_r[lane][Z4_LOW_W-1:0]);
+      sum_high_i += SUM_HIGH_W'($signed(z4_i_r[lane][Z4_W-1:Z4_LOW_W]));
+      sum_high_q += SUM_HIGH_W'($signed(z4_q_r[lane][Z4_W-1:Z4_LOW_W]));
     end
   end
 
   always_ff @(posedge i_clk) begin
-    sum_i_r <= sum_i;
-    sum_q_r <= sum_q;
+    sum_low_i_r  <= sum_low_i;
+    sum_low_q_r  <= sum_low_q;
+    sum_high_i_r <= sum_high_i;
+    sum_high_q_r <= sum_high_q;
   end
 
   // averaging register, holding 2^FAVG times the mean, with the settings of
@@ -288,8 +305,10 @@ module nc_eq_freq
   assign acc_update = valid_r[ACC_STAGE] && !acc_hold_r;
 
   always_comb begin
-    acc_i_nxt = LOOP_W'(acc_i_r) - LOOP_W'(acc_i_r >>> acc_favg_r) + LOOP_W'(sum_i_r);
-    acc_q_nxt = LOOP_W'(acc_q_r) - LOOP_W'(acc_q_r >>> acc_favg_r) + LOOP_W'(sum_q_r);
+    acc_i_nxt = LOOP_W'(acc_i_r) - LOOP_W'(acc_i_r >>> acc_favg_r)
+        + (LOOP_W'(sum_high_i_r) <<< Z4_LOW_W) + LOOP_W'($signed({1'b0, sum_low_i_r}));
+    acc_q_nxt = LOOP_W'(acc_q_r) - LOOP_W'(acc_q_r >>> acc_favg_r)
+        + (LOOP_W'(sum_high_q_r) <<< Z4_LOW_W) + LOOP_W'($signed({1'b0, sum_low_q_r}));
   end
 
   always_ff @(posedge i_clk) begin
