@@ -3,7 +3,7 @@
 
 The default mode, compiled, builds the design with ``poppy verilate`` behind
 cocotb's Verilator harness. The event-driven mode with a VPI plug-in stays
-available as event. Coverage replays the compiled runs on Verilator.
+available as event. Coverage replays the recorded runs on Verilator.
 """
 
 import argparse
@@ -305,10 +305,12 @@ def replay_source(run, model_dir):
 
 
 def replay_command(run, model_dir):
-    (model_dir / "replay_tb.sv").write_text(replay_source(run, model_dir))
     tool = ["poppy", "verilate"]
     if run["coverage"]:
         tool = ["verilator", "--coverage-line", "--coverage-user"]
+        shutil.copy(run["record"] / "replay_tb.sv", model_dir)
+    else:
+        (model_dir / "replay_tb.sv").write_text(replay_source(run, model_dir))
     command = tool + ["-cc", "--exe", "--main", "-Mdir", str(model_dir / "replay"),
                       "--top-module", "replay_tb", "--prefix", "Vtop", "-o", "replay_tb"]
     command += BUILD_ARGS + ["--timescale", "1ns/1ps"]
@@ -342,6 +344,16 @@ def model_key(run):
     return f"{run['toplevel']}-{digest.hexdigest()[:16]}"
 
 
+def record_key(run):
+    """Hash of the model that make test builds, the run's settings and the tests' own files."""
+    digest = hashlib.sha256(model_key(dict(run, coverage=False)).encode())
+    digest.update(json.dumps([run[k] for k in ("module", "seed", "plusargs", "env")]).encode())
+    for folder in (run["test_dir"], REPO / "dv" / "model", REPO / "dv" / "tests", REPO / "sw"):
+        for name in sorted(f for f in folder.rglob("*") if "__pycache__" not in f.parts):
+            digest.update(str(name).encode() + (name.read_bytes() if name.is_file() else b""))
+    return digest.hexdigest()
+
+
 def build_model(run, models, jobs, timeout):
     """Build the model of a run once, or reuse the one in the models folder.
 
@@ -351,7 +363,7 @@ def build_model(run, models, jobs, timeout):
     key = run["model"]
     models.mkdir(parents=True, exist_ok=True)
     model_dir = models / key
-    executable = model_dir / run["toplevel"]
+    executable = model_dir / ("replay/replay_tb" if run["coverage"] else run["toplevel"])
     stamp = model_dir / "model.key"
     start = time.monotonic()
     with open(models / f"{key}.lock", "w") as lock:
@@ -368,14 +380,15 @@ def build_model(run, models, jobs, timeout):
         replay_make = make[:4] + [str(model_dir / "replay")] + make[5:]
         replay_make += [f"OPT_FAST={VERILATOR_OPT_FAST}"] if run["coverage"] else []
         (model_dir / "record.sv").write_text(record_source(run))
+        # coverage builds the replay alone, from the testbench of the recording
         steps = [lambda: model_command(run, model_dir), lambda: make,
-                 lambda: replay_command(run, model_dir), lambda: replay_make]
+                 lambda: replay_command(run, model_dir), lambda: replay_make][2 * run["coverage"]:]
         with open(log, "w") as handle:
             for step in steps:
-                command = step()
-                handle.write(shlex.join(command) + "\n")
-                handle.flush()
                 try:
+                    command = step()
+                    handle.write(shlex.join(command) + "\n")
+                    handle.flush()
                     process = subprocess.run(command, cwd=model_dir, env=env, stdout=handle,
                                              stderr=subprocess.STDOUT, timeout=timeout)
                 except (subprocess.TimeoutExpired, FileNotFoundError) as error:
@@ -395,16 +408,16 @@ def model_plusargs(run):
 
 
 def replay(run, model_dir, build_dir):
-    record = build_dir / "record.txt"
+    record = run["record"] / "record.txt"
     cycles = len(record.read_text().splitlines()) if record.exists() else 0
     if not cycles:
         return [f"{run['name']}: no cycles were recorded for the replay"]
     log = build_dir / "replay.log"
     command = [str(model_dir / "replay" / "replay_tb")] + model_plusargs(run)
-    returncode = run_logged(command, build_dir, None, log, run["timeout"])
+    command += [f"+verilator+coverage+file+{build_dir / 'coverage.dat'}"] if run["coverage"] else []
+    returncode = run_logged(command, run["record"], None, log, run["timeout"])
     if returncode != 0 or f"replay: {cycles} cycles" not in log.read_text():
         return [f"replay of {cycles} cycles: simulator exited with {returncode}, see {log}"]
-    record.unlink()
     return []
 
 
@@ -435,6 +448,10 @@ def execute(run, build_dir, model=None):
             return 0, max(1, len(expected_tests(module_file))), [note], 0.0
 
     start = time.monotonic()
+    if run["coverage"]:
+        notes = replay(run, model_dir, build_dir)
+        return int(not notes), len(notes), notes, time.monotonic() - start
+    (build_dir / "record.key").unlink(missing_ok=True)
     try:
         if run["sim"] == "event":
             returncode = run_poppy(run, build_dir, results_xml, log)
@@ -450,6 +467,10 @@ def execute(run, build_dir, model=None):
     if run["sim"] == "compiled":
         notes = replay(run, model_dir, build_dir)
         failed, failures = failed + len(notes), failures + notes
+        # a passing run keeps its recording for coverage, under its key
+        if not failed:
+            shutil.copy(model_dir / "replay_tb.sv", build_dir)
+            (build_dir / "record.key").write_text(run["record_key"])
     return passed, failed, failures, time.monotonic() - start
 
 
@@ -570,7 +591,8 @@ def main():
         "--random-init", default="", metavar="MODULE", help="registers of MODULE start random"
     )
     parser.add_argument("--sim", choices=("compiled", "event"), default="compiled")
-    parser.add_argument("--coverage", action="store_true", help="replay on Verilator with coverage")
+    parser.add_argument("--coverage", action="store_true", help="replay --records with coverage")
+    parser.add_argument("--records", help="with --coverage, the build folder of the recorded runs")
     parser.add_argument("--build", required=True, help="build folder")
     parser.add_argument("--models", default=os.environ.get("SIM_MODELS"),
                         help="folder of the compiled models (default $SIM_MODELS, else BUILD/models)")
@@ -638,8 +660,19 @@ def main():
     # Every model is taken before any run, in the order of first use, so that a run that waits
     # for its model never holds back a build. The runs then start in the listed order.
     builds = {}
+    extra = [str(Path(s).resolve()) for s in args.sources] if args.coverage else []
+    records = Path(args.coverage and args.records or args.build).resolve()
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for run in (job[1] for job in jobs if job[1] is not None and job[1]["sim"] != "event"):
+        for index, (name, run, build_dir, _) in enumerate(jobs):
+            if run is None or (run["sim"] == "event" and not args.coverage):
+                continue
+            run["record"], run["record_key"] = records / build_dir.relative_to(args.build), record_key(run)
+            stamp = run["record"] / "record.key"
+            if args.coverage and not (stamp.exists() and stamp.read_text() == run["record_key"]):
+                state = "is older than its sources or tests" if stamp.exists() else "is missing"
+                jobs[index] = (name, None, build_dir, f"the passing recording {run['record']} {state}")
+                continue
+            run["sources"] += [s for s in extra if s not in run["sources"]]
             run["model"] = model_key(run)
             if run["model"] not in builds:
                 builds[run["model"]] = pool.submit(build, run)
