@@ -5,20 +5,28 @@ COVERAGE_DIRS ?= $(TEST_DIRS)
 
 # unit folders first, so that their models build beside the top level's
 EQ_COVERAGE_DIRS ?= $(filter dv/tests/unit/%,$(EQ_TEST_DIRS)) $(filter-out dv/tests/unit/%,$(EQ_TEST_DIRS))
+CD_COVERAGE_DIRS ?= $(filter dv/tests/unit/%,$(CD_TEST_DIRS)) $(filter-out dv/tests/unit/%,$(CD_TEST_DIRS))
+
+# each block's folders and report, Neath-CPR's in the coverage folder itself
+COVERAGE_BLOCKS ?= nc $(if $(EQ_COVERAGE_DIRS),eq) $(if $(CD_COVERAGE_DIRS),cd)
+COVERAGE_DIRS_nc ?= $(COVERAGE_DIRS)
+COVERAGE_DIRS_eq ?= $(EQ_COVERAGE_DIRS)
+COVERAGE_DIRS_cd ?= $(CD_COVERAGE_DIRS)
+coverage_build = $(BUILD)/coverage$(if $(filter-out nc,$(1)),/$(1))
 
 .PHONY: coverage formal mutants mutants-draw
 
-# Runs alike share one compiled model, also across processes, and the equalizer
-# is measured beside Neath-CPR, because both wait mostly on their model builds.
+# Coverage replays the runs that make test recorded, so it runs after it. The
+# blocks are measured at once and share one folder of models, because each
+# waits mostly on its model builds.
 coverage:
-	@start=$$(date +%s); status=0; mkdir -p $(BUILD)/coverage; \
+	@start=$$(date +%s); status=0; pids=; mkdir -p $(BUILD)/coverage; \
 	export SIM_MODELS=$(abspath $(BUILD)/coverage/models); \
-	$(PYTHON) dv/coverage/run.py --build $(BUILD)/coverage --jobs $(SIGNOFF_JOBS) $(COVERAGE_DIRS) \
-	  > $(BUILD)/coverage/nc.log 2>&1 & block=$$!; \
-	$(if $(EQ_COVERAGE_DIRS),$(PYTHON) dv/coverage/run.py --block eq --build $(BUILD)/coverage/eq \
-	  --jobs $(SIGNOFF_JOBS) $(EQ_COVERAGE_DIRS) > $(BUILD)/coverage/eq.log 2>&1 || status=1;) \
-	wait $$block || status=1; \
-	cat $(BUILD)/coverage/nc.log $(if $(EQ_COVERAGE_DIRS),$(BUILD)/coverage/eq.log); \
+	$(foreach block,$(COVERAGE_BLOCKS),$(PYTHON) dv/coverage/run.py --block $(block) \
+	  --build $(call coverage_build,$(block)) --records $(BUILD)/test --jobs $(SIGNOFF_JOBS) \
+	  $(COVERAGE_DIRS_$(block)) > $(BUILD)/coverage/$(block).log 2>&1 & pids="$$pids $$!";) \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	cat $(foreach block,$(COVERAGE_BLOCKS),$(BUILD)/coverage/$(block).log); \
 	echo "coverage: $$(($$(date +%s) - start)) s"; exit $$status
 
 formal:

@@ -1,10 +1,9 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point coverage of the RTL from the unit and top-level cocotb tests."""
+"""Line, branch and cover-point coverage of the RTL from replays of the recorded cocotb runs."""
 
 import argparse
 import configparser
 import csv
-import os
 import re
 import shlex
 import subprocess
@@ -17,57 +16,47 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parent.parent
 RUNNER = REPO / "tools" / "cocotb_run.py"
-# The equalizer is measured on its own files, exclusions and cover points, and its cover
-# points are those of the test plan's equalizer section.
+# Each block is measured on its own files, exclusions and cover points. Its cover points are
+# those of its section of the test plan, and Neath-CPR's are those ahead of every such section.
+# The compensator has no section yet, so it is measured on lines and branches alone.
 BLOCKS = {
-    "nc": {"filelist": "nc_top.f", "exclusions": "exclusions.csv", "files": "",
+    "nc": {"filelist": "nc_top.f", "exclusions": "exclusions.csv", "files": "", "plan": "",
            "cover_source": "nc_cover.sv", "cover_toplevel": "nc_top", "waivers": "cover_waivers.csv"},
     "eq": {"filelist": "nc_eq_top.f", "exclusions": "eq_exclusions.csv", "files": "rtl/nc_eq_",
            "cover_source": "nc_eq_cover.sv", "cover_toplevel": "nc_eq_top",
-           "waivers": "eq_cover_waivers.csv"},
+           "waivers": "eq_cover_waivers.csv", "plan": "2x2 MIMO equalizer"},
+    "cd": {"filelist": "nc_cd_top.f", "exclusions": "cd_exclusions.csv", "files": "rtl/nc_cd_",
+           "cover_source": None, "cover_toplevel": "nc_cd_top", "waivers": None, "plan": None},
 }
-EQ_PLAN_TITLE = "\n2x2 MIMO equalizer\n"
 TEST_PLAN = REPO / "doc" / "testplan.rst"
-PLAN_PART = "nc"
 GOAL = 90.0
 LANES_DEFINE = "NC_LANES=8"
 
 
-def other_lane_count(section):
-    """A lane count other than the build's, set in a run's environment (a full-size only test)."""
-    lanes = LANES_DEFINE.partition("=")[2]
-    for item in shlex.split(section.get("env", "")):
-        key, _, value = item.partition("=")
-        if key.endswith("_LANES") and value != lanes:
-            return item
-    return None
-
-
 def collect_runs(folders):
-    runs, seen = [], set()
+    """Sections recorded at the build's lane count, and full-size ones whose test has none there."""
+    runs = []
     for folder in folders:
         ini = Path(folder) / "runs.ini"
         parser = configparser.ConfigParser(interpolation=None)
         if not parser.read(ini):
             runs.append((folder, None, f"{ini} is missing"))
             continue
-        for name in parser.sections():
-            section = parser[name]
-            if other_lane_count(section):
-                print(f"SKIP {Path(folder).name}/{name}: {other_lane_count(section)} is full-size only")
-                continue
-            if section.get("random_init"):
-                print(f"SKIP {Path(folder).name}/{name}: a random start state is not replayed")
-                continue
-            defines = sorted(d for d in shlex.split(section.get("defines", ""))
-                             if not d.startswith("NC_LANES="))
-            key = (str(folder), section.get("module", name), section["toplevel"], tuple(defines),
-                   section.get("random_init", ""), section.get("seed", "1"),
-                   section.get("parameters", ""), section.get("plusargs", ""))
-            if key in seen:
-                continue
-            seen.add(key)
-            runs.append((folder, name, dict(section, defines=shlex.join(defines))))
+        sections = [(name, parser[name], LANES_DEFINE in shlex.split(parser[name].get("defines", "")))
+                    for name in parser.sections()]
+        small = {section.get("module", name) for name, section, at_lanes in sections if at_lanes}
+        for name, section, at_lanes in sections:
+            module = section.get("module", name)
+            lanes = [item for item in shlex.split(section.get("env", "")) if "_LANES=" in item]
+            if section.get("sim") == "event" or section.get("random_init"):
+                print(f"SKIP {Path(folder).name}/{name}: event-driven, so nothing is recorded")
+            elif at_lanes:
+                runs.append((folder, name, dict(section)))
+            elif module in small or lanes:
+                why = f"its test also runs at {LANES_DEFINE}" if module in small else f"it sets {lanes[0]}"
+                print(f"SKIP {Path(folder).name}/{name}: full size, {why}")
+            else:
+                runs.append((folder, name, dict(section, record="yes")))
 
     # Runs of one toplevel are built with the sources of them all, so that the bound
     # checkers of a few runs cost no build of their own.
@@ -76,60 +65,45 @@ def collect_runs(folders):
         for source in shlex.split(section.get("sources", "")) if name else []:
             path = REPO / source if (REPO / source).exists() else Path(folder) / source
             shared[section["toplevel"]][str(path)] = True
-    for folder, name, section in runs:
-        if name:
-            section["sources"] = shlex.join(shared[section["toplevel"]])
+    if COVER_SOURCE:
+        shared[COVER_TOPLEVEL][str(COVER_SOURCE)] = True
+    for section in (job[2] for job in runs if job[1]):
+        section["extra"] = [f"--source={source}" for source in shared[section["toplevel"]]]
     return runs
 
 
-def run_command(folder, name, section, work, build_jobs):
-    """The runner's command for one runs.ini section, with the cover points bound into nc_top."""
-    command = [sys.executable, str(RUNNER), "--module", section.get("module", name),
-               "--toplevel", section["toplevel"], "--test-dir", str(Path(folder).resolve()),
-               "--coverage", "--build", str(work),
-               "--build-jobs", str(build_jobs)]
-    for filelist in shlex.split(section.get("filelists", "")):
-        command += ["-f", filelist]
-    for source in shlex.split(section.get("sources", "")):
-        command += ["--source", source if (REPO / source).exists() else str(Path(folder) / source)]
-    if section["toplevel"] == COVER_TOPLEVEL:
-        command += ["--source", str(COVER_SOURCE)]
-    for include in shlex.split(section.get("includes", "")):
-        command += ["-I", include]
-    defines = [d for d in shlex.split(section.get("defines", "")) if not d.startswith("NC_LANES=")]
-    for define in defines + [LANES_DEFINE]:
-        command += ["-D", define]
-    for parameter in shlex.split(section.get("parameters", "")):
-        command += ["-G", parameter]
-    for plusarg in shlex.split(section.get("plusargs", "")):
-        command += ["--plusarg", plusarg]
-    command += ["--seed", section.get("seed", "1"), "--timeout", section.get("timeout", "1800")]
-    env = dict(os.environ)
-    for item in shlex.split(section.get("env", "")):
-        key, _, value = item.partition("=")
-        env[key] = value
-    return command, env
-
-
-def run_one(job, build, timeout, build_jobs):
+def run_one(job, build, args, build_jobs):
+    """Replay one recorded run in the coverage build, with the cover points and checkers bound."""
     folder, name, section = job
     label = f"{Path(folder).name}/{name}"
     if name is None:
         return label, False, section, 0.0, None
-    work = build / "runs" / Path(folder).name / name
-    command, env = run_command(folder, name, section, work, build_jobs)
+    work = build / "runs" / Path(folder).name
+    (work / name / "coverage.dat").unlink(missing_ok=True)
+    runner = [sys.executable, str(RUNNER), "--ini", str(Path(folder) / "runs.ini"), "--only", name]
+    records, commands = Path(args.records, Path(folder).name).resolve(), []
+    if "record" in section:
+        runner += ["-D", LANES_DEFINE]
+        records = build / "records" / Path(folder).name
+        commands.append(runner + ["--build", str(records), "--models", f"{args.records}/models"])
+    commands.append(runner + ["--coverage", "--records", str(records), "--build", str(work),
+                              "--build-jobs", str(build_jobs)] + section["extra"])
     start = time.monotonic()
     try:
-        process = subprocess.run(command, cwd=REPO, env=env, capture_output=True, text=True,
-                                 timeout=timeout)
+        for command in commands:
+            process = subprocess.run(command, cwd=REPO, capture_output=True, text=True,
+                                     timeout=args.timeout)
+            if process.returncode:
+                break
         output = process.stdout + process.stderr
         passed = process.returncode == 0
     except subprocess.TimeoutExpired:
-        output, passed = f"timed out after {timeout} s", False
+        output, passed = f"timed out after {args.timeout} s", False
     elapsed = time.monotonic() - start
-    data = work / "coverage.dat"
-    return label, passed, output.strip().splitlines()[-1] if output.strip() else "", elapsed, (
-        data if data.exists() else None)
+    data = work / name / "coverage.dat"
+    details = [line.strip() for line in output.splitlines() if line.startswith("  ") and not passed]
+    note = "; ".join(details) or (output.strip().splitlines() or [""])[-1]
+    return label, passed, note, elapsed, data if data.exists() else None
 
 
 def coverage_entries(path):
@@ -307,8 +281,10 @@ def read_cover_points(path):
 
 def plan_references():
     """Cover point references and test names of the test plan, in the order they appear."""
-    before, _, after = TEST_PLAN.read_text().partition(EQ_PLAN_TITLE)
-    text = after if PLAN_PART == "eq" else before
+    text = TEST_PLAN.read_text()
+    starts = [text.find(f"\n{block['plan']}\n") for block in BLOCKS.values() if block["plan"]]
+    start = text.find(f"\n{PLAN_TITLE}\n") if PLAN_TITLE else 0
+    text = text[start:min([s for s in starts if s > start] + [len(text)])] if start >= 0 else ""
     covers = list(dict.fromkeys(re.findall(r"``(c_\w+|cg_\w+(?:\.\w+)*)``", text)))
     tests = list(dict.fromkeys(re.findall(r"``(test_\w+\.test_\w+)``", text)))
     return covers, tests
@@ -410,20 +386,18 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("folders", nargs="+", help="test folders, each with a runs.ini")
     parser.add_argument("--build", default="build/coverage")
+    parser.add_argument("--records", default="build/test", help="build folder of make test's runs")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=float, default=1800)
     parser.add_argument("--report-only", action="store_true", help="merge and report existing runs")
     parser.add_argument("--block", choices=sorted(BLOCKS), default="nc", help="files to measure")
     args = parser.parse_args()
     block = BLOCKS[args.block]
-    global FILELIST, EXCLUSIONS, FILE_PREFIX, COVER_SOURCE, COVER_TOPLEVEL, COVER_WAIVERS, PLAN_PART
-    FILELIST = REPO / "rtl" / block["filelist"]
-    EXCLUSIONS = HERE / block["exclusions"]
-    FILE_PREFIX = block["files"]
-    COVER_SOURCE = HERE / block["cover_source"]
-    COVER_TOPLEVEL = block["cover_toplevel"]
-    COVER_WAIVERS = HERE / block["waivers"]
-    PLAN_PART = args.block
+    global FILELIST, EXCLUSIONS, FILE_PREFIX, COVER_SOURCE, COVER_TOPLEVEL, COVER_WAIVERS, PLAN_TITLE
+    FILELIST, FILE_PREFIX = REPO / "rtl" / block["filelist"], block["files"]
+    EXCLUSIONS, COVER_SOURCE, COVER_WAIVERS = (HERE / block[k] if block[k] else None
+                                               for k in ("exclusions", "cover_source", "waivers"))
+    COVER_TOPLEVEL, PLAN_TITLE = block["cover_toplevel"], block["plan"]
 
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
@@ -435,13 +409,11 @@ def main():
     else:
         jobs = collect_runs(args.folders)
         with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            # Runs alike share one model, and the first run of each model starts first, so that
-            # the models build at once rather than every job waiting on the first one's lock.
-            models = {(section["toplevel"], section.get("defines", "")): (folder, name, section)
-                      for folder, name, section in reversed(jobs) if name is not None}
+            # the first run of each toplevel's model starts first, so that the models build at once
+            models = {job[2]["toplevel"]: job for job in reversed(jobs) if job[1] is not None}
             jobs = list(models.values()) + [job for job in jobs if job not in models.values()]
             build_jobs = max(1, args.jobs // max(1, min(args.jobs, len(models))))
-            results = list(pool.map(lambda job: run_one(job, build, args.timeout, build_jobs), jobs))
+            results = list(pool.map(lambda job: run_one(job, build, args, build_jobs), jobs))
         data = []
         for label, passed, note, elapsed, path in results:
             print(f"{'PASS' if passed else 'FAIL'} {label} ({elapsed:.0f} s) {note}")
@@ -460,7 +432,10 @@ def main():
     subprocess.run(["verilator_coverage", "--annotate", str(build / "annotated"), str(merged)],
                    check=True, capture_output=True)
     failures += report(read_points(merged), build)
-    failures += report_covers(read_cover_points(merged), build)
+    if COVER_SOURCE:
+        failures += report_covers(read_cover_points(merged), build)
+    else:
+        print("cover points: none, this block has no section of the test plan")
 
     print(f"\ncoverage: {len(data)} runs merged in {time.monotonic() - start:.0f} s, goal {GOAL:.0f}%")
     for failure in failures:
