@@ -358,8 +358,10 @@ taken, because the full-size synthesis of the unit showed the opposite.
    * - The sum of ``z4`` over 29 lanes sits in one stage, while the lighter
        16-lane power sum takes two.
      - medium
-     - Not taken: the full-size build met with this stage as its tightest
-       path (+73 ps).
+     - Taken once the full-size build missed the clock by 110 ps in this
+       stage. The low and high halves of ``z4`` are summed apart and the
+       averaging register adds both sums, which keeps every value and the
+       latency. The unit then met with 107 ps to spare.
      - ``make synth`` of ``nc_eq_err`` at 128 lanes
    * - The gradient's window was said to be read 32 cycles after it is
        written, a figure of the old latency that would pair a beat's error

@@ -12,15 +12,19 @@ proof or surviving mutant. The make rules are in ``mk/signoff.mk``, which the
 Coverage
 --------
 
-``dv/coverage/run.py`` makes every run of ``dv/tests/top/runs.ini`` through
-the cocotb runner's coverage mode, which replays each run's recorded ports on
-Verilator with line and branch coverage. Neath-CPR's unit runs are left out,
-because they reach no line, branch or cover point that the top-level runs
-miss, and they still run in ``make test``. All runs are built at 8 lanes, because the lines and
-branches are the same at every lane count and the full-size build is far
-slower. Runs that then differ only in their lane count are taken once. Runs
-that start from a random state (``random_init``) are left out, because that
-state cannot be replayed on another simulator. Leaving them out loses one
+``dv/coverage/run.py`` replays the runs that ``make test`` recorded, so
+``make coverage`` runs after ``make test``. Every compiled run that passes
+keeps its recording with a key of its model, test, seed and test sources, and
+a coverage build replays it on Verilator with line and branch coverage. A
+recording that is missing, or whose key no longer matches the RTL, the tests
+or the runner, fails coverage (``tools/README.rst``). Runs are taken at 8
+lanes, because the lines and branches are the same at every lane count and
+the full-size build is far slower. A full-size section whose test module has
+no 8-lane section is first run at 8 lanes by the script. Neath-CPR's unit runs
+are left out, because they reach no line, branch or cover point that its
+top-level runs miss, and they still run in ``make test``. Runs that start from
+a random state (``random_init``) run event-driven and are not recorded, so they
+are left out. Leaving them out loses one
 branch, the magnitude clamp of ``nc_cordic``, which only the unreset pipeline
 reaches in the cycles after power-up. No symbol at the ports can take it, so
 it is a written exclusion, and ``nc_cordic_formal`` proves the bound. The
@@ -59,6 +63,13 @@ into ``nc_eq_top``, checked by the same rules, and their waivers are rows of
 ``dv/coverage/eq_cover_waivers.csv``. Runs of one toplevel are built from the
 sources of all of them, so the formal checkers bound in some runs of the
 equalizer's top are in all of its replays.
+
+The CD compensator is measured by a third call, ``run.py --block cd``, on
+``rtl/nc_cd_top.f`` and its folders (``dv/tests/cd_top`` and
+``dv/tests/unit/cd_fft``) at 8 lanes into ``build/coverage/cd``, with the same
+90% for every ``rtl/nc_cd_*.sv`` file with a module and its exclusions in
+``dv/coverage/cd_exclusions.csv``, which has no row. It has no section of the
+test plan yet, so no cover points, and the report says so.
 
 Formal proofs
 -------------
@@ -137,6 +148,27 @@ are not vacuous.
        ``-(2^23 - 1) .. 2^23 - 1``
      - none, the gradients are free
      - 3
+   * - ``nc_cd_csr_formal``
+     - ``nc_cd_csr``
+     - the tag of entering beats is the harness's own active bank and epoch,
+       which change only at an accepted commit, the active bank is never
+       loaded, no bank is loaded while a beat that carries it has still to
+       reach its select ``CD_HOLD`` cycles after entry, a bank does not
+       change while a beat of it is before its select, commits are refused
+       exactly inside the hold, a refusal changes nothing, an accepted commit
+       loads the staging copy, and COMMIT_COUNT and REFUSE_COUNT read the
+       harness's own counts
+     - APB4 transfers that hold address, direction, data and strobes from
+       setup until ready
+     - 2
+   * - ``nc_cd_frame_formal``
+     - ``nc_cd_frame``
+     - one frame a cycle after each valid beat and none otherwise, so none
+       lost or duplicated, the frame's second half is its beat and its first
+       half the previous valid beat, also across any gap, the history is
+       zero after reset, and every frame carries the tag of its entry cycle
+     - none
+     - 4
 
 The harnesses add invariants of their own where induction needs them, for
 example that the in-flight counts equal the beats in the return queue, and
@@ -148,6 +180,11 @@ The CORDIC harness reads ``nc_cordic`` without its assertions, because the
 formal front end does not take its named properties. The concurrent version of
 its bound sits in ``nc_polar``, over the magnitudes of all lanes of a valid
 beat.
+
+The compensator's harnesses are bound into their units as well, and their
+concurrent versions run in every top-level run of ``dv/tests/cd_top``. The
+register harness ties the hold counter and the beats in flight to the age of
+the last commit, which closes its induction at depth 2.
 
 The equalizer's harnesses are bound into their units. Their concurrent
 versions run in the simulator in ``test_eq_taps`` and ``test_eq_registers``,
@@ -227,6 +264,13 @@ draws take no equalizer file. Sources that a ``runs.ini`` names under
 ``rtl/`` are taken from the copy, like the file lists, and an eqy proof that
 runs past ten minutes counts as not proved.
 
+The CD compensator's table, ``dv/mutants/cd_mutants.csv`` with ids ``c01`` on,
+is drawn by ``draw.py --block cd`` from the ``rtl/nc_cd_*.sv`` files and run by
+``run.py --block cd`` beside the other two, with ``cd_equivalent.csv`` and
+``cd_waivers.csv``. Its rows take ``test_cd_gaps`` for the frame unit,
+``test_cd_registers`` for the register unit and ``test_cd_corner``, which
+saturates every place, for the others, all at 8 lanes.
+
 Layout, equivalence and gate level
 ----------------------------------
 
@@ -285,10 +329,12 @@ where a figure below the tree needs hold buffers at the inputs, and output
 hold at BC, where a figure above the tree needs them at the outputs. Each
 unit's settings give its figure, the tree that it gave and the ports that
 still need hold buffers. Hold is repaired last after global routing, against
-the tree as its estimate gives it. The routed tree of ``nc_eq_search`` came
-out about 31 ps earlier at BC than that estimate, so its decision outputs,
-which leave straight from registers, miss hold at BC by 2.02 ps even with a
-10 ps hold margin (``make pnr``).
+the tree as its estimate gives it. The routed tree of ``nc_eq_search`` comes
+out about 31 ps earlier at BC than that estimate, and its decision outputs
+leave straight from registers. Its hold is therefore repaired with a 40 ps
+margin, under which the outputs meet hold at BC by 5.04 ps, where a 10 ps
+margin left them 2.02 ps short. The larger margin takes the search from 4,060
+hold buffers to 17,616 (``make pnr``).
 
 A unit passes when every net is routed, the router reports no DRC violation
 during routing, the router's design rule check of the final layout (fill

@@ -11,10 +11,12 @@ configurations in one symbol. The algorithm follows "Improved Linewidth
 Tolerant Carrier Phase Recovery Based on Polar MAP Metric Estimate" (Sales,
 Faruk and Savory), Sections 2 to 4.
 
-The repository also holds Neath-CPR's first companion block, a 2x2 MIMO
-butterfly equalizer with CMA, radius-directed and decision-directed LMS that
-feeds Neath-CPR's input and is usable alone. It is described under
-[2x2 MIMO equalizer](#2x2-mimo-equalizer) below.
+The repository also holds Neath-CPR's two companion blocks, each usable
+alone: a 2x2 MIMO butterfly equalizer with CMA, radius-directed and
+decision-directed LMS that feeds Neath-CPR's input, and an overlap-save
+chromatic-dispersion compensator that feeds the equalizer's input. They are
+described under [2x2 MIMO equalizer](#2x2-mimo-equalizer) and
+[Chromatic-dispersion compensator](#chromatic-dispersion-compensator) below.
 
 ```
              +------------------------------ symbol FIFO ------------------------------+
@@ -74,14 +76,15 @@ duplicates or corrupts data or hangs the block.
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the 128-lane and 8-lane builds of both blocks |
+| `make lint` | Verilator `-Wall` and slang on the 128-lane and 8-lane builds of every block |
 | `make elab` | elaboration with chip rules: no latch, loop, undriven or multiply driven net |
-| `make test` | unit, top-level and model tests of both blocks, fixed seeds, assertions on |
+| `make test` | unit, top-level and model tests of every block, fixed seeds, assertions on |
 | `make sweep` | SNR penalty of the fixed-point model against the floating-point BPS |
 | `make eq-sweep`, `make eq-targets`, `make eq-settings` | the equalizer's word-length sweep, its convergence and tracking targets, and the sweep that chose its settings of each format, on its models |
-| `make coverage`, `make formal`, `make mutants` | sign-off checks of both blocks, see `doc/signoff.rst` |
-| `make synth` | full-size synthesis of both blocks at the slow ASAP7 corner, unit by unit |
-| `make pnr` | layout of both blocks at 8 lanes, unit by unit from one configuration and SDC, one report row per unit |
+| `make cd-sweep`, `make cd-targets` | the compensator's word-length sweep and its SNR targets, on its models |
+| `make coverage`, `make formal`, `make mutants` | sign-off checks of every block, see `doc/signoff.rst` |
+| `make synth` | full-size synthesis of all three blocks at the slow ASAP7 corner, unit by unit |
+| `make pnr` | layout of Neath-CPR and the equalizer at 8 lanes, unit by unit from one configuration and SDC, one report row per unit |
 | `make equiv` | equivalence of each unit's routed netlist with its RTL (`make equiv-UNIT` for one) |
 | `make gls` | the synthesized 8-lane tops of both blocks in gate-level testbenches, from X and against the models (`make gls-nc`, `make gls-eq`) |
 
@@ -125,10 +128,8 @@ at a BER of 10^-2 with 2x10^5 symbols per point, N = 5 and B = 32.
 
 Full-size synthesis at the slow ASAP7 corner and 480 MHz runs unit by unit,
 because the whole top does not fit the machine (`make synth`). One call
-synthesizes the units of both blocks, and the tables of both blocks come from
-one such run (25 minutes on 4 threads). Since that run the delay line of the
-equalizer's error unit is kept idle in reset, a change on the reset net, which
-the SDC cuts from timing before placement. Slack is the
+synthesizes the units of all three blocks, and the tables of the three blocks
+come from one such run (28 minutes on 3 threads). Slack is the
 synthesis tool's layout estimate. The metric's cell module is built once at
 128 lanes, and the paths across the borders of its lane and cell modules are
 timed in a second build at 16 lanes. Every net that enters a lane comes from a
@@ -238,11 +239,10 @@ and its own tests, and runs without Neath-CPR.
 The equalizer is complete and bit-exact to its model, and it is not yet
 released. It passes lint, elaboration, the tests, coverage, the formal proofs
 and the mutants in CI, and its full-size synthesis (`make synth`), its
-gate-level runs (`make gls`) and the chain into Neath-CPR pass. The layout of
-every unit meets its figures but the carrier search's, which misses hold at
-BC by 2.0 ps (`make pnr`, known issues), and every routed unit is proved equal
-to its RTL.
-The release waits for the search's hold.
+gate-level runs (`make gls`) and the chain into Neath-CPR pass.
+Every unit of its layout meets setup and hold at both corners (`make pnr`),
+and every routed unit is proved equal to its RTL (`make equiv`).
+The release waits for a run of CI within the hour on two cores, which has not been measured since coverage replays the recorded runs.
 
 ```
  i_x_smp, i_y_smp, i_valid (256 samples per polarization and clock)
@@ -335,17 +335,20 @@ block keeps the widths of the specification.
 Full-size synthesis at the slow ASAP7 corner and 480 MHz runs unit by unit
 (`make synth`), in the same call as Neath-CPR's units, with the filter's lane
 kept as a module and built once, as Neath-CPR's metric lane is, and its border
-paths timed in a 16-lane build. Every unit meets the clock.
+paths timed in a 16-lane build. Every unit meets the clock. The row of
+`nc_eq_err` comes from a run of that unit alone after its frequency estimate's
+lane sum was split (`make synth`), where the call of all three blocks had
+found it 110 ps short.
 
 | unit | cells | registers | macros | slack (ps) |
 |---|---|---|---|---|
 | nc_eq_fir | 6,102,820 | 483,684 | 0 | +11 |
 | nc_eq_fir, 16 lanes (border paths) | 774,404 | 60,884 | 0 | +53 |
-| nc_eq_err | 3,211,126 | 433,789 | 9 | +73 |
+| nc_eq_err | 3,209,644 | 433,811 | 9 | +107 |
 | nc_eq_grad | 1,004,457 | 100,867 | 26 | +8 |
 | nc_eq_taps | 135,373 | 15,848 | 0 | 0 |
 | nc_eq_csr | 16,674 | 3,556 | 0 | +9 |
-| block | 10,470,450 | 1,037,744 | 35 | |
+| block | 10,468,968 | 1,037,766 | 35 | |
 
 The equalizer's sign-off checks run at 8 lanes beside Neath-CPR's
 (`doc/signoff.rst`). Its tests reach 100% of the lines and branches of every
@@ -366,9 +369,8 @@ per polarization and most of the unit, is laid out first as a unit of its
 own, and the rest of `nc_eq_err` places both routed searches as macros from
 their abstract and timing models. The frequency estimate `nc_eq_freq` is also
 laid out alone. Every unit routes with no DRC violation and the final design
-rule check finds nothing. Every unit but the search meets setup and hold at
-both corners at 480 MHz, and the search misses hold at BC by 2.02 ps (`make
-pnr`, known issues). Slack is in ps, and the area of `nc_eq_err`
+rule check finds nothing. Every unit meets setup and hold at both corners at
+480 MHz (`make pnr`). Slack is in ps, and the area of `nc_eq_err`
 includes its macros.
 
 | unit | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | final check | unrouted |
@@ -377,9 +379,9 @@ includes its macros.
 | nc_eq_taps | 166,401 | 17,175.1 | 52.1% | +88.94 | +41.31 | +814.16 | +15.78 | 0 | 0 | 0 |
 | nc_eq_grad (17 macros) | 622,318 | 80,616.3 | 50.2% | +161.16 | +30.88 | +1,023.92 | +14.58 | 0 | 0 | 0 |
 | nc_eq_fir | 458,917 | 57,412.6 | 49.3% | +280.78 | +43.76 | +958.79 | +12.04 | 0 | 0 | 0 |
-| nc_eq_search | 467,833 | 56,383.5 | 37.3% | +374.45 | +14.86 | +929.99 | -2.02 | 0 | 0 | 0 |
-| nc_eq_freq | 35,214 | 4,581.8 | 47.6% | +287.30 | +40.82 | +1,197.87 | +3.97 | 0 | 0 | 0 |
-| nc_eq_err (2 searches, 5 macros) | 172,256 | 331,216.0 | 88.1% | +102.90 | +16.89 | +776.50 | +11.68 | 0 | 0 | 0 |
+| nc_eq_search | 481,391 | 57,475.3 | 38.0% | +375.27 | +19.79 | +896.59 | +5.04 | 0 | 0 | 0 |
+| nc_eq_freq | 35,259 | 4,581.8 | 47.5% | +301.80 | +40.02 | +1,199.32 | +6.15 | 0 | 0 | 0 |
+| nc_eq_err (2 searches, 5 macros) | 173,288 | 331,362.0 | 88.2% | +88.78 | +26.72 | +769.89 | +11.74 | 0 | 0 | 0 |
 
 | unit | port clock (ps) | tree at WC (ps) | tree at BC (ps) | hold buffers | at inputs | at outputs |
 |---|---|---|---|---|---|---|
@@ -387,16 +389,16 @@ includes its macros.
 | nc_eq_taps | 200 | 290 to 338 | 164 to 191 | 6,959 | 6,956 | 0 |
 | nc_eq_grad | 320 | 370 to 624 | 214 to 361 | 12,993 | 12,129 | 0 |
 | nc_eq_fir | 150 | 382 to 443 | 215 to 266 | 17,494 | 17,404 | 4 |
-| nc_eq_search | 410 | 633 to 721 | 346 to 398 | 4,060 | 1,966 | 0 |
-| nc_eq_freq | 165 | 164 to 196 | 91 to 110 | 294 | 271 | 17 |
-| nc_eq_err | 400 | 125 to 865 | 84 to 470 | 10,751 | 8,428 | 0 |
+| nc_eq_search | 410 | 631 to 720 | 344 to 396 | 17,616 | 2,077 | 194 |
+| nc_eq_freq | 165 | 157 to 191 | 88 to 105 | 282 | 232 | 32 |
+| nc_eq_err | 400 | 140 to 862 | 91 to 475 | 12,748 | 10,651 | 0 |
 
 `make equiv` proved each of these routed netlists equal to its RTL at 8 lanes
 with no x of the RTL taken as a free value, with the searches and register
-files of `nc_eq_err` compared at their pins. The search's proof needs about
-11 GB (10.6 GB at its peak) and ran alone on one thread with a budget of 19 GB
-(`make equiv-nc_eq_search EQUIV_MEM_GB=19`), where runs limited to 8 and 9 GB
-ran out of memory.
+files of `nc_eq_err` compared at their pins. The search's proof reached
+13.4 GB on eight threads (10.6 GB on one) and ran alone with a budget of
+19 GB (`make equiv-nc_eq_search EQUIV_MEM_GB=19`), where runs limited to 8
+and 9 GB ran out of memory.
 
 | unit | cells | result | seconds |
 |---|---|---|---|
@@ -404,19 +406,143 @@ ran out of memory.
 | nc_eq_taps | 162,698 | equal | 146 |
 | nc_eq_grad | 607,563 | equal | 868 |
 | nc_eq_fir | 448,160 | equal | 1,700 |
-| nc_eq_search | 454,138 | equal | 1,243 |
-| nc_eq_freq | 33,941 | equal | 229 |
-| nc_eq_err | 163,547 | equal | 214 |
+| nc_eq_search | 467,696 | equal | 496 |
+| nc_eq_freq | 33,986 | equal | 47 |
+| nc_eq_err | 164,579 | equal | 236 |
 
-`make gls` synthesized the equalizer's 8-lane top (1,984,095 cells, 248,038
+`make gls` synthesized the equalizer's 8-lane top (2,011,792 cells, 248,057
 registers, 22 macros, the filter's lane kept as a module) and ran it from X
-in its own testbench with the kit's cell models (35 s, 3.7 GB). Every control
+in its own testbench with the kit's cell models (38 s, 3.9 GB). Every control
 output (`o_valid`, `o_pready`, `o_pslverr`) was known in each of the 1,119
 cycles after reset, all 264 registers read back to back from the first cycle
 after reset returned their reset values, a 16-QAM stream with gaps switched
 from CMA to DD by one commit under traffic came out bit-exact to the twin
 (320 beats), and a capture under traffic read back all 120 tap components
 equal to the twin's.
+
+## Chromatic-dispersion compensator
+
+The CD compensator is the second companion block of Neath-CPR and sits at the
+front of the receiver, ahead of the equalizer. It removes the bulk chromatic
+dispersion of the fibre from both polarizations at two samples per symbol with
+an overlap-save filter in the frequency domain: every valid beat forms a
+512-sample frame of the previous beat and itself, which is transformed,
+multiplied bin by bin by a set of 512 complex coefficients, transformed back,
+and its second half is the output beat. Software computes the coefficients for
+the link and writes them over the block's own APB4 port, and a commit switches
+to a new set between two beats. The output has the form of the equalizer's
+input, so the two blocks connect port to port. The block has its own top
+(`nc_cd_top`, file list `rtl/nc_cd_top.f`) and its own tests, and runs without
+the other blocks.
+
+The compensator is complete and bit-exact to its model, and it is not yet
+released. It passes lint, elaboration, the tests, coverage, the formal proofs
+and the mutants in CI, and its units meet 480 MHz in full-size synthesis
+(`make synth`). Its layout, equivalence, gate-level runs, test plan and a
+chain into the equalizer follow.
+
+```
+ i_x_smp, i_y_smp, i_valid (256 samples per polarization and clock)
+   |
+   +--> nc_cd_frame: input register, history of each polarization, bank tag and epoch
+   |        | x frame (512)              | y frame (512)
+   |        v                            v
+   |     nc_cd_fft, forward          nc_cd_fft, forward       19 cycles each
+   |        |                            |
+   |     nc_cd_coef, 512 multiplies  nc_cd_coef              <-- both banks
+   |        |                            |
+   |     nc_cd_fft, inverse          nc_cd_fft, inverse
+   |        v                            v
+   +--> nc_cd_out: second half, round, saturate, epoch -----------> o_x_smp, o_y_smp, o_valid, o_epoch
+ APB4 <--> nc_cd_csr: staging coefficients, two banks, commits, epoch, status, counters
+```
+
+### Features
+
+- 256 samples per polarization and clock at 480 MHz (61.44 GBd at two samples
+  per symbol), one input valid for both polarizations, one clock and one
+  synchronous active-low reset.
+- Fully parallel, pipelined 512-point transforms, one frame per polarization
+  per clock: nine radix-2 columns grouped as radix 8, quarter turns as exact
+  sign and swap, constant twiddle multiplies in five columns (1,208 per
+  transform), 14-bit words, 12-bit twiddles, per-column scaling, rounding and
+  saturation that never wraps.
+- 512 general complex multiplies per polarization by 10-bit coefficients with
+  unity 256, applied exactly as written, so that a set can also carry a gain,
+  a timing shift or a measured response. Impulse responses of up to 257
+  samples, which covers 2,400 ps/nm with margin.
+- The history of each polarization kept across any gap, so the output never
+  depends on where the gaps fall.
+- Live coefficient changes through a staging copy and two banks. A commit
+  applies from the next valid beat, every frame is multiplied by the bank of
+  its entry, and a commit is refused while the old bank is still in use. Every
+  output beat carries the epoch of the set that filtered it.
+- Saturation events of the forward transform, the multiply, the inverse
+  transform and the output, counted per polarization with sticky flags.
+- Fixed latency of 43 cycles, no stall, no output backpressure. The reset set
+  is a pure delay of 128 samples.
+
+The output has no backpressure and the input no ready signal: a beat leaves 43
+cycles after it enters, and the receiver must take it. Ports and registers are
+in `doc/cd_interface.rst`, the bit-exact arithmetic and timing in
+`doc/cd_specification.rst`, the review of its plan and specification in
+`doc/design_review.rst`, and the C register header is `sw/nc_cd_regs.h`. The
+coefficient function that software uses for a given dispersion is in the
+specification and in `dv/model/cdmodel/coef.py`. The forward transform has a
+coherent gain, so a constant input or a pure tone of 32 counts or more
+saturates it. The block is made for noise-like signals such as dispersed QAM,
+with any DC removed upstream.
+
+### Measured results
+
+Each figure names the make target that measured it. SNR figures are Es/N0 at
+a BER of 1e-2 with 2x10^5 symbols per point and polarization, at an input rms
+of 64 counts, counted by a matched filter at the known sampling phase and a
+slicer with the known carrier phase after the compensator.
+
+| quantity | target | measured | make target |
+|---|---|---|---|
+| latency, with and without gaps | at most 48 cycles, fixed | 43 cycles (23 at 8 lanes), one output beat per input beat, in every test | `make test` |
+| full rate at 100% valid | no stall | one beat a cycle in and out | `make test` |
+| one stream under two gap patterns | the same output | the same output | `make test` |
+| RTL against the bit-exact model | every output sample, epoch and counter | bit-exact in all 61 top-level and transform tests, 128 and 8 lanes | `make test` |
+| fixed-point penalty, 16-QAM, +2,400 / -2,400 ps/nm | within 0.3 dB | +0.00 / +0.00 dB | `make cd-targets` |
+| fixed-point penalty, 64-QAM, +2,400 / -2,400 ps/nm | printed only | +0.01 / +0.01 dB | `make cd-targets` |
+| floating-point compensator against no dispersion, 16-QAM, +2,400 / -2,400 ps/nm | within 0.2 dB | -0.02 / +0.01 dB (13.89 and 13.91 against 13.91 dB) | `make cd-targets` |
+| largest dispersion within 1 dB, 16-QAM | printed only | about 3,830 ps/nm (+0.18 dB at 3,600, +0.74 dB at 3,800, +1.54 dB at 3,900) | `make cd-targets` |
+| random commits under 16-QAM traffic with gaps | 20 or more, bit-exact, right epoch, nothing lost or duplicated | 26 commits at 8 lanes (8 in gaps, 10 refused inside the hold) and 6 at 128 lanes, every beat bit-exact with its epoch, impulse markers in place | `make test` |
+| use case 1, 16-QAM through 2,400 ps/nm with ASE and gaps, coefficients committed under traffic | bit-exact, error-free at high SNR | bit-exact, 0 errors after the commit (BER 0.49 without compensation) | `make test` |
+
+The word-length sweep (`make cd-sweep`, 16-QAM at +2,400 ps/nm) shortens one
+word at a time and then all together. A 10-bit transform word costs +0.10 dB,
+a 5-bit twiddle +0.30 dB and a 5-bit coefficient +0.25 dB, and 12-bit words
+with 8-bit twiddles and coefficients together cost +0.02 dB. The block keeps
+the plan's widths (14-bit words, 12-bit twiddles, 10-bit coefficients), which
+cost +0.00 dB, for headroom.
+
+Full-size synthesis at the slow ASAP7 corner and 480 MHz runs unit by unit
+(`make synth`), with the transform's column stages kept as modules and their
+border paths timed in a 16-lane build, as the metric's and the filter's are.
+The forward transform is the unit, and the inverse differs only in the signs
+of its twiddle products. Every unit meets the clock.
+
+| unit | instances | cells | registers | macros | slack (ps) |
+|---|---|---|---|---|---|
+| nc_cd_frame | 1 | 65,720 | 18,442 | 0 | +315 |
+| nc_cd_fft, forward | 4 | 1,302,289 | 274,838 | 0 | +1 |
+| nc_cd_fft, 16 lanes (border paths) | - | 100,470 | 21,688 | 0 | +25 |
+| nc_cd_coef | 2 | 700,343 | 88,668 | 0 | +8 |
+| nc_cd_out | 2 | 26,716 | 4,625 | 0 | +400 |
+| nc_cd_csr | 1 | 96,309 | 31,140 | 0 | +37 |
+| block, the forward transform counted for all four (without the top's tag and flag delay lines) | | 6,825,303 | 1,335,520 | 0 | |
+
+The compensator's sign-off checks run at 8 lanes beside the other blocks'
+(`doc/signoff.rst`). Its tests reach 100% of the lines and branches of every
+`rtl/nc_cd_*.sv` file with no written exclusion (`make coverage`), and it has
+no test plan with cover points yet. All 30 of its mutants are killed (`make
+mutants`), one of them by a test of the saturation counters that was added
+after it survived the first run. The commit rules of the register unit and the
+accounting of the frame unit are proved by k-induction (`make formal`).
 
 ## Known issues
 
@@ -436,8 +562,7 @@ equal to the twin's.
 | `nc_csr`, `nc_metric_lane` and `nc_polar` keep 173, 163 and 17 hold buffers at their inputs, and `nc_out` 2,039 at its ports (`make pnr`) | The figures of the first three lie below the trees that came out at WC, and figures nearer those trees have not been run. The tree of `nc_out` spans 117 to 205 ps at WC, so no figure suits both its early and late registers, and it keeps 150 ps. |
 | 256-QAM with a 200 MHz offset and the reset (16-QAM) step sizes gives 62.6 and 54.8% wrong DD decisions, against 46.0 and 25.3% with its own settings (`make eq-targets`, printed row) | The reset values suit 16-QAM, and software writes the row of the specification's settings table for another format. With an adaptation delay of 39 cycles this row lost DD at 25.4 dB; with the present 42 it holds on the same seed. |
 | The share of wrong DD decisions with a 200 MHz offset is well above that of a slicer given the true phase at 64- and 256-QAM (`make eq-targets`) | At the SNR of a BER of 1e-2, 28.9% against 16.4% at 64-QAM and 46.0% against 28.4% at 256-QAM, with an rms phase error of the carrier search of 11.9 and 13.9 degrees. Its window is at most 15 lanes over 30 search lanes, and the fourth-power frequency estimate was off by up to 75 MHz at 256-QAM. A wider search (a 4-bit `CAR_N` and 46 search lanes) would change the RTL and has not been made. Holding `F` in DD did not help 256-QAM. |
-| The equalizer's carrier search `nc_eq_search` misses hold by 2.02 ps at BC (output `o_dd_i[42]` and 21 more decision outputs), so `make pnr` does not pass for the equalizer | The decision outputs leave straight from registers near the early end of the BC tree, and the routed tree at BC comes out about 31 ps earlier (346 to 398 ps) than the repair after global routing sees it (378 to 436 ps), where these outputs met hold by 30 ps and got no hold buffers. The 10 ps hold margin that the search now has cleared its miss at WC (input `i_sym_i[44]`, 0.94 ps with no margin) and took the miss at BC from 2.66 ps to 2.02 ps. The router's option that has the port clock follow the tree gives the virtual clock one latency for both corners (379 to 744 ps on the globally routed search), under which all 290 outputs missed hold at BC by up to 304 ps and WC setup fell to +73 ps, so it was not laid out. A margin above the shift of about 32 ps, or a port clock about 30 ps lower, has not been run. |
-| `nc_eq_err` carries 10,751 hold buffers, 8,428 at inputs (`make pnr`) | The clock tree of the unit is built out to the searches' own insertion, so its registers reach 865 ps at WC. A port clock near that tree would put the buffers on every output at BC. |
+| `nc_eq_err` carries 12,748 hold buffers, 10,651 at inputs (`make pnr`) | The clock tree of the unit is built out to the searches' own insertion, so its registers reach 862 ps at WC. A port clock near that tree would put the buffers on every output at BC. |
 | The carrier search routes only on M2 to M5, and the power grid of `nc_eq_err` warns of 19 missing M4 to M5 vias at the edge of one register file | The search's abstract leaves M6 free for the error unit's power stripes. The missing vias were not checked further, and the router's and the final design rule checks report nothing. |
 | `nc_eq_fir` keeps the 150 ps port clock and 17,404 input hold buffers (`make pnr`) | Its tree comes out at 382 to 443 ps at WC and 215 to 266 ps at BC. A figure just below the registers behind its outputs at BC, as the tap, register and gradient units have, has not been run. |
 | `nc_eq_taps`, `nc_eq_grad` and `nc_eq_csr` keep 6,956, 12,129 and 114 input hold buffers (`make pnr`) | Each port clock lies just below the earliest output at BC, so that the outputs need no hold buffers there, and below the unit's tree at WC (290 to 338, 370 to 624 and 174 to 205 ps). A higher figure would move buffers onto the outputs at BC. For the gradient unit, figures between 320 and about 336 ps have not been run. |
@@ -446,19 +571,24 @@ equal to the twin's.
 | The 64-QAM row that `make eq-settings` chooses (`CAR_N` 5, `FAVG` 10) gives 28.9 / 8.1% wrong DD decisions at 19.7 / 22.7 dB (`make eq-targets`), against 27.4 / 7.0% with the row it chose at an adaptation delay of 39 cycles (`CAR_N` 7, `FAVG` 12) | The sweep judges rows on seeds and SNR points of its own, where the two rows are within its 3% rule of each other (23.1% against 22.9% wrong decisions), and DD holds with either. |
 | In the chain of the equalizer and Neath-CPR, Neath-CPR's frequency tracker runs on the unconverged equalizer output during CMA and pulls in only about 450 beats after the equalizer opens (`make test`) | Neath-CPR stays at its reset settings in that test. Its frequency drifts to about -1.0 to -1.25 times the offset during CMA and overshoots before it settles, where a clean input pulls in within 296 to 339 beats. Holding the tracker until the equalizer opens would avoid it. In one channel of the model at 8 lanes the tracker locked falsely at about -6.6 times the offset for 2,600 beats, and no 8-lane chain run is in the suite. |
 | The chain test drives the equalizer at an input level of 40 rather than the nominal 48 | At 48 about 0.4% of input samples clip at 9 bits, which leaves about one decision error per 50 beats per polarization in the model at any SNR. |
-| The margin of `nc_eq_err` at full size is thin (+73 ps, `make synth`) | A build with registered copies of more settings per lane came out at -45 ps, so small changes can move it by about 120 ps. |
 | `nc_eq_taps` meets the clock at full size with 0 ps to spare (`make synth`) | Its worst path runs from the bank select into the step-size registers. |
+| The compensator is not laid out, proved equal after layout or run at gate level, and it has no test plan with cover points and no chain into the equalizer | These follow its first build. Its units were synthesized at full size only (`make synth`). |
+| The random-commit run has 26 commits at 8 lanes but only 6 at 128 lanes (`make test`) | At 128 lanes every change of a delay set rewrites 512 coefficient registers, about 1,000 cycles of APB each, which the run's traffic does not span. The 128-lane run mixes delay sets, unchanged sets and sets with 8 changed bins. |
+| At 8 lanes the model's coefficient function cannot compensate 2,400 ps/nm | The overlap is 16 samples at 8 lanes, and the function's 16-sample taper covers the whole response. The 8-lane tests use 150 ps/nm with a taper of one sample, and the receiver's error-free check at 2,400 ps/nm runs at 128 lanes. |
+| A constant or a pure tone of 32 counts or more saturates the forward transform at 512 points (128 at 32 points), so a constant -256 under the reset set comes out as -16 | The transform keeps four halvings in the forward direction, which leave dispersed QAM at an rms of 64 counts about 18 dB below full scale in its bins. The specification states the usable input, and DC must be removed upstream. |
+| Under the reset set about 0.02% of output samples differ from the input delayed by 128 samples by one LSB at 128 lanes, so an input of -256 or +255 can on rare beats count an output saturation | The two transforms round at every column. Tests compare every sample with the twin, and check order and count with impulse markers. |
+| The full-size transform meets the clock with 1 ps to spare and the coefficient multiply with 8 ps (`make synth`) | The synthesis tool trades spare time for area. Its own estimates for builds for speed left 634 to 895 ps in the worst columns and bins. |
 
 ## Layout
 
 | folder | contents |
 |---|---|
-| `rtl/` | SystemVerilog, one module per file, file lists `nc_top.f` and `nc_eq_top.f` |
-| `dv/model/` | Python models: `ncmodel` (channel, floating-point BPS, bit-exact twin, SNR sweep) and `eqmodel` (channel, floating-point equalizer, bit-exact twin, sweep, targets) |
-| `dv/tests/` | cocotb testbenches, unit (`unit/`), top level (`top/` and `eq_top/`) and the equalizer chained into Neath-CPR (`chain/`), and the gate-level testbenches (`gate/`) |
+| `rtl/` | SystemVerilog, one module per file, file lists `nc_top.f`, `nc_eq_top.f` and `nc_cd_top.f` |
+| `dv/model/` | Python models: `ncmodel` (channel, floating-point BPS, bit-exact twin, SNR sweep) `eqmodel` (channel, floating-point equalizer, bit-exact twin, sweep, targets) and `cdmodel` (dispersive channel, floating-point overlap-save, bit-exact twin, coefficient function, sweep, targets) |
+| `dv/tests/` | cocotb testbenches, unit (`unit/`), top level (`top/`, `eq_top/` and `cd_top/`) and the equalizer chained into Neath-CPR (`chain/`), and the gate-level testbenches (`gate/`) |
 | `dv/formal/`, `dv/mutants/`, `dv/coverage/` | sign-off harnesses and tables |
 | `doc/` | specifications, interfaces, design review, test plan, sign-off |
 | `syn/` | SDC and layout settings |
-| `sw/` | register headers `nc_regs.h` and `nc_eq_regs.h` |
-| `scripts/` | generators of the two constant tables in `rtl/` |
+| `sw/` | register headers `nc_regs.h`, `nc_eq_regs.h` and `nc_cd_regs.h` |
+| `scripts/` | generators of the three constant tables in `rtl/` |
 | `tools/` | everything that names the synthesis, layout, simulation and equivalence tools |
