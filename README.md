@@ -88,24 +88,27 @@ duplicates or corrupts data or hangs the block.
 | `make equiv` | equivalence of each unit's routed netlist with its RTL (`make equiv-UNIT` for one) |
 | `make gls` | the synthesized 8-lane tops of both blocks in gate-level testbenches, from X and against the models (`make gls-nc`, `make gls-eq`) |
 
-CI runs `bash .ci/run`, which installs the Python packages and runs
-`make lint elab test coverage formal mutants`. Each cocotb test runs on a model built
+CI runs `bash .ci/run`, which installs the Python packages and runs `make lint
+elab test coverage formal mutants`. Each cocotb test runs on a model built
 without assertions, and every run is then replayed cycle by cycle in a plain
 testbench with every assertion on, which fails on an assertion or on any
 output that differs from the recorded one (`tools/README.rst`). Lint runs
 beside the other targets from the start, and the formal proofs beside
-coverage. On a clean clone with an empty HOME, `.ci/run` passed in 1,202 s on
-eight cores (elab 9 s, test 490 with 253 tests passed, coverage 420,
-mutants 279, and beside them lint 243 and formal 341) and in 3,720 s on two
-cores held by `taskset` while the other six cores were busy (elab 13,
-test 1,456, coverage 1,419, mutants 829, lint 359 and formal 905 beside
-them). Both times include the installation of the Python packages. The
-two-core run was made four commits earlier, before the QPSK and 64-QAM rows
-of the equalizer's settings table and the layout settings changed.
-`make synth`, `make pnr`,
-`make equiv` and `make gls` run outside CI. The tools behind these targets,
-their versions and the simulator modes are described in `tools/README.rst`,
-and the sign-off checks in `doc/signoff.rst`.
+coverage. Coverage replays the runs that `make test` recorded instead of
+running cocotb again. On a clean clone with an empty HOME, `.ci/run` passed in
+1,493 s on eight cores (elab 28 s, test 799 with 346 tests passed, coverage
+338, mutants 325, and beside them lint 585 and formal 358), including the
+installation of the Python packages. Before the compensator and the replay in
+coverage the same run took 1,202 s (test 490, coverage 420, mutants 279, lint
+243, formal 341). The compensator's share is most of the growth: its 61 top-
+level and transform runs and 32 model tests in `make test`, its coverage run
+beside the other blocks', its table of mutants (104 s beside the others), its
+two proofs (42 and 10 s) and the lint of its 128-lane top, about 300 s of one
+core. No run on two cores was made with the present tree, and the last one,
+before the compensator, took 3,720 s. `make synth`, `make pnr`, `make equiv`
+and `make gls` run outside CI. The tools behind these targets, their versions
+and the simulator modes are described in `tools/README.rst`, and the sign-off
+checks in `doc/signoff.rst`.
 
 ## Measured results
 
@@ -552,7 +555,7 @@ accounting of the frame unit are proved by k-induction (`make formal`).
 | The metric is 10.96 million cells per polarization (`make synth`), above the aim of half its former 19.3 million (9.7 million) | Two sizings were synthesized: the root form at the first word lengths (8-bit table root, 2 fractional bits of `a`) gave 13.0 million, and the swept word lengths gave 10.85 million with one fractional bit of `a` and 10.96 million with the integer `a` that is built. A coarser angle distance on top of them measured +0.24 dB for 256-QAM in pMAP, above its former +0.23 dB, and a 10-bit metric, which would change the reset bank, was only screened at 5x10^4 symbols. The cells are 82% of the metric. |
 | The block is 28.3 million cells, above the planned 5 to 15 million | The metric array is 21.9 million of it. |
 | 256-QAM misses 0.3 dB against the floating-point BPS in the Euclidean metric (+0.35 dB, pMAP +0.23 dB) | Five candidate rings are kept for area. Seven would give -0.01 dB (Euclidean) and +0.10 dB (pMAP). The requirement's 0.3 dB applies to 16- and 64-QAM, which hold it. |
-| `.ci/run` took 3,720 s on two cores, 120 s above the hour asked for (eight cores: 1,202 s, within 30 minutes) | Tests, coverage and mutants each take about three times as long on two cores as on eight. The run was held to two cores while the other six ran layouts and proofs. The former run on the same terms took 3,432 s, with coverage and formal 1,569 s one after the other where they now take 1,419 s side by side, but its tests took 1,168 s against 1,456 s now. Two attempts were made. Coverage could replay the runs that `make test` records instead of running cocotb again, which would save about 410 s of CPU time, and has not been tried. |
+| `.ci/run` has not been measured on two cores with the compensator, and the last two-core run took 3,720 s, 120 s above the hour asked for | Tests, coverage and mutants each take about three times as long on two cores as on eight. Coverage now replays the runs that `make test` recorded, which saved about 400 to 500 s of CPU time in coverage on three cores, and the eight-core run passed in 1,493 s with the compensator's tests. A two-core run takes about an hour, which did not fit after the compensator's build. Five Neath-CPR runs that `make test` runs only at 128 lanes are still run by cocotb inside coverage at 8 lanes, and 8-lane sections of them in `make test` would save that too. |
 | Coverage is measured at 8 lanes only | A 128-lane Verilator build of the top does not finish on a 24 GB machine. The lines and branches are the same at both sizes. |
 | The random-commit test counts slips far from a switch instead of failing on them | At 20 dB, epochs drawn with N = 3 and pMAP slip on their own (6 in 52 commits, also in the model with no commit). Slips within 159 symbols of a switch fail the test. |
 | OpenROAD's own design rule check, run on the final layouts as DEF, reports 503 items in seven units where the flow's check of the same layouts reports none | Corner spacing items on M2 and M3 (129) come from its reading of the corner rule as the larger axis gap, and the min-width items (3) are routing patches that overlap a wider wire end, so neither is a violation (`doc/signoff.rst`). Corner spacing items on M4 and M6 (6) and end-of-line, keep-out and spacing items on M1 to M4 (365, nearly all between shapes of one net) have not been explained, although the platform's KLayout deck flags none of the places of OpenROAD's items in `nc_fot`. `nc_window` was not checked this way, because the machine ran out of memory when the check had reached 11 GB. |
