@@ -581,6 +581,8 @@ accounting of the frame unit are proved by k-induction (`make formal`).
 | A constant or a pure tone of 32 counts or more saturates the forward transform at 512 points (128 at 32 points), so a constant -256 under the reset set comes out as -16 | The transform keeps four halvings in the forward direction, which leave dispersed QAM at an rms of 64 counts about 18 dB below full scale in its bins. The specification states the usable input, and DC must be removed upstream. |
 | Under the reset set about 0.02% of output samples differ from the input delayed by 128 samples by one LSB at 128 lanes, so an input of -256 or +255 can on rare beats count an output saturation | The two transforms round at every column. Tests compare every sample with the twin, and check order and count with impulse markers. |
 | The full-size transform meets the clock with 1 ps to spare and the coefficient multiply with 8 ps (`make synth`) | The synthesis tool trades spare time for area. Its own estimates for builds for speed left 634 to 895 ps in the worst columns and bins. |
+| Coverage leaves out `test_review` and `test_top_offset_largest_gains`, whose settings differ from their 8-lane sections, and the random-start and full-size-only runs (`make coverage`) | The first two were also left out before the replay, when runs were taken once per module. Every figure of the three blocks is reached without them, and they run in `make test`. |
+| The top-level environments of the equalizer and the compensator repeat much of each other's code (cycle loop, APB driver, reset handling) | Each block's environment was written for its own twin. A common base in `dv/tests` would hold the shared part. |
 
 ## Layout
 
