@@ -67,9 +67,10 @@ The first cycle after reset is the cycle that follows the last clock edge at
 which ``i_rst_n`` is low. A beat with ``i_valid`` high in that cycle is sampled
 at its closing edge, accepted, and leaves ``LATENCY`` cycles later with the
 centre spike applied. ``o_pready`` is low during reset and in the
-first cycle after it, and high at all other times, so a transfer whose setup
-phase falls in the first cycle after reset completes in the next cycle without
-a wait state. A commit or tap command in that access is accepted.
+first cycle after it, and high at all other times. A transfer whose setup
+phase falls in reset or in the first cycle after reset completes in the first
+cycle with ``o_pready`` high, and acts once, in that cycle. A commit or tap
+command in that access is accepted.
 
 APB port
 --------
@@ -77,7 +78,8 @@ APB port
 The port is an APB4 slave with zero wait states outside the cycle after reset.
 Writes take effect at the end of the access cycle, except where this document
 says otherwise, and a read returns the value that the register holds in the
-setup cycle of the transfer. ``i_pstrb`` selects the bytes that
+cycle before its access cycle, which is the setup cycle except after reset.
+``i_pstrb`` selects the bytes that
 a write changes, and a byte whose strobe is low keeps its value. This holds for
 the write-only and write-one-to-clear registers too, so a write to CTRL, COMMIT,
 TAP_CMD or ERRORS with ``i_pstrb[0]`` low does nothing. Unused bits read as 0.
@@ -236,6 +238,8 @@ a read of TAP_SNAP during a capture                the value before the capture 
 =================================================  ================================================
 
 A FREQ_X or FREQ_Y write sets ``F`` at the end of the cycle after its access
-cycle. A commit
-that changes ``FHOLD`` or ``FAVG`` affects the frequency estimate through the
-beats that carry the new bank.
+cycle. A write with both ``i_pstrb[1:0]`` low writes nothing, so an update in
+that cycle lands. With one of them low, the byte that is not written takes
+its value from ``F`` in the access cycle, and the write wins over an update in
+the cycle after it. A commit that changes ``FHOLD`` or ``FAVG`` affects the
+frequency estimate through the beats that carry the new bank.

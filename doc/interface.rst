@@ -71,15 +71,17 @@ APB port
 --------
 
 The port is an APB4 slave with zero wait states. ``o_pready`` is low during
-reset and in the first cycle after it, and high at all other times. A transfer
-whose setup phase is in the first cycle after reset therefore completes in the
-next cycle without a wait state. A transfer that is in progress when reset is
-asserted has no effect. It is abandoned, except that an access phase in the
-cycle in which ``i_rst_n`` first goes low still completes, as described under
-Reset.
+reset and in the first cycle after it, and high at all other times. While
+``i_rst_n`` is low at a clock edge, the block ignores every APB transfer. A
+transfer whose setup phase falls in reset or in the first cycle after reset
+completes in the first cycle with ``o_pready`` high, and acts once, in that
+cycle. An access phase in the cycle in which ``i_rst_n`` first goes low
+completes with the ``o_pslverr`` and read data of a normal access, and its
+write has no effect (see Reset).
 
 Writes take effect at the end of the access cycle. A read returns the value
-that the register held in the setup cycle of the transfer. Unused bits read as
+that the register holds in the cycle before its access cycle, which is the
+setup cycle except after reset. Unused bits read as
 0 and ignore writes. ``i_pstrb`` selects the bytes that a write changes, and a
 byte whose strobe is low keeps its value. This holds for the write-only and
 write-one-to-clear registers too, so a write to CTRL, COMMIT or ERRORS with
@@ -336,9 +338,9 @@ progress at a time, so two APB writes never meet in one cycle.
      - both are counted, and the in-flight count is unchanged
    * - two staging writes to one register
      - the later write wins, byte by byte as the strobes select
-   * - reset during an APB transfer
-     - the transfer has no effect, and is abandoned unless its access phase
-       is in the cycle in which ``i_rst_n`` first goes low (see Reset)
+   * - an APB transfer held through reset
+     - the transfer completes in the first cycle with ``o_pready`` high and
+       acts once, in that cycle (see APB port)
    * - reset and a commit in any state
      - the commit is discarded as described under Reset
 

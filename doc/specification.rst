@@ -459,7 +459,8 @@ Reset
 ``i_rst_n`` is sampled low, the input is ignored, the output valids are low
 and the APB port is not ready. Because these outputs are registered, the cycle
 in which ``i_rst_n`` first goes low still shows their previous values, and an
-APB access completed in that cycle is taken as a normal access. Reset clears the
+APB access completed in that cycle returns the ``o_pslverr`` and read data of a
+normal access, and its write has no effect. Reset clears the
 pipeline, the window history, the unwrap state, the previous quadrant, the
 tracker, the FIFO pointers, the beat counts and all counters, and loads the
 reset bank into the staging registers and both banks. The first APB access and

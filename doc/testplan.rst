@@ -233,7 +233,7 @@ Reset
      - ``test_top_reset.test_reset_in_commit_window``,
        ``test_review.test_control_stress``
      - ``c_reset_pending``
-   * - reset during an APB transfer, which is abandoned
+   * - APB transfer held through reset, which completes once after it
      - ``test_top_reset.test_reset_holds_ports``
      - ``c_reset_in_transfer``
    * - APB transfer set up in the first cycle after reset
