@@ -10,6 +10,7 @@ rtl/nc_polar.sv
 rtl/nc_fot.sv
 rtl/nc_metric_cell.sv
 rtl/nc_metric_lane.sv
+rtl/nc_metric_settings.sv
 rtl/nc_metric.sv
 rtl/nc_window_sum.sv
 rtl/nc_argmin.sv

@@ -75,6 +75,7 @@ UNITS = {
     "nc_unwrap_sum": "nc_unwrap",
     "nc_metric_lane": "nc_metric",
     "nc_metric_cell": "nc_metric",
+    "nc_metric_settings": "nc_metric",
     "nc_rotator": "nc_out",
     "nc_slicer": "nc_out",
     "nc_diff_decoder": "nc_out",
