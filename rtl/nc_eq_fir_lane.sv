@@ -22,18 +22,29 @@ module nc_eq_fir_lane
   localparam int PAIRS = (EQ_TAPS + 1) / 2;
   localparam int QUADS = PAIRS / 2;
   localparam int HALVES = QUADS / 2;
+  localparam int MUL_W = SYM_W + TAP_W;
   localparam int PAIR_W = FIR_PROD_W + 2;
   localparam int QUAD_W = PAIR_W + 1;
   localparam int HALF_W = QUAD_W + 1;
-  localparam int TOTAL_W = HALF_W + 1;
-  localparam int ROUNDED_W = TOTAL_W - TAP_FRAC;
   localparam int ROUND_BIAS = 1 << (TAP_FRAC - 1);
   localparam int SYM_MAX = (1 << (SYM_W - 1)) - 1;
   localparam int SYM_MIN = -(1 << (SYM_W - 1));
 
+  // The 30 products and the bias stay below 2^23, so the total is no wider than a half.
+  localparam int TOTAL_W = FIR_SUM_W;
+  localparam int ROUNDED_W = TOTAL_W - TAP_FRAC;
+
+  // largest product component, (-512)(-256) twice
+  localparam int PROD_MAX = 1 << (MUL_W - 1);
+  localparam int TOTAL_MAX = 2 * EQ_TAPS * PROD_MAX + ROUND_BIAS;
+
   // 15 taps in eight pairs, the last pair filled with the rounding bias
-  if (PAIRS != 8 || 2 * PAIRS != EQ_TAPS + 1 || TOTAL_W > FIR_SUM_W) begin : g_check_tree
+  if (PAIRS != 8 || 2 * PAIRS != EQ_TAPS + 1) begin : g_check_tree
     $error("nc_eq_fir_lane: the adder tree takes 15 taps and a bias in 8 + 4 + 2 + 1 terms");
+  end
+
+  if (TOTAL_MAX >= 1 << (TOTAL_W - 1)) begin : g_check_total
+    $error("nc_eq_fir_lane: the filter sum can exceed FIR_SUM_W bits");
   end
 
   // complex products of each filter and tap
@@ -65,8 +76,8 @@ module nc_eq_fir_lane
   csym_t [EQ_POLS-1:0] out_sym_r;
   logic [EQ_POLS-1:0] out_sat_r;
 
-  function automatic logic signed [FIR_PROD_W-1:0] mul(tap_t tap, logic [SYM_W-1:0] smp);
-    return FIR_PROD_W'(tap) * FIR_PROD_W'($signed(smp));
+  function automatic logic signed [MUL_W-1:0] mul(tap_t tap, logic [SYM_W-1:0] smp);
+    return MUL_W'(tap) * MUL_W'($signed(smp));
   endfunction
 
   function automatic logic [SYM_W-1:0] clamp_sym(logic signed [ROUNDED_W-1:0] value);
@@ -82,14 +93,14 @@ module nc_eq_fir_lane
     return clamped;
   endfunction
 
-  // products: (tr*sr - ti*si) + j(tr*si + ti*sr)
+  // products: (tr*sr - ti*si) + j(tr*si + ti*sr), a bit wider than either term
   always_comb begin
     for (int f = 0; f < EQ_FILTERS; f++) begin
       for (int n = 0; n < EQ_TAPS; n++) begin
-        prod_re_nxt[f][n] = mul(i_taps[f][n].re, i_smp[f%EQ_POLS][n].re) -
-            mul(i_taps[f][n].im, i_smp[f%EQ_POLS][n].im);
-        prod_im_nxt[f][n] = mul(i_taps[f][n].re, i_smp[f%EQ_POLS][n].im) +
-            mul(i_taps[f][n].im, i_smp[f%EQ_POLS][n].re);
+        prod_re_nxt[f][n] = FIR_PROD_W'(mul(i_taps[f][n].re, i_smp[f%EQ_POLS][n].re)) -
+            FIR_PROD_W'(mul(i_taps[f][n].im, i_smp[f%EQ_POLS][n].im));
+        prod_im_nxt[f][n] = FIR_PROD_W'(mul(i_taps[f][n].re, i_smp[f%EQ_POLS][n].im)) +
+            FIR_PROD_W'(mul(i_taps[f][n].im, i_smp[f%EQ_POLS][n].re));
       end
     end
   end
@@ -138,14 +149,22 @@ module nc_eq_fir_lane
         half_re_r[a][k] <= HALF_W'(quad_re_r[a][2*k]) + HALF_W'(quad_re_r[a][2*k+1]);
         half_im_r[a][k] <= HALF_W'(quad_im_r[a][2*k]) + HALF_W'(quad_im_r[a][2*k+1]);
       end
-      total_re_r[a] <= TOTAL_W'(half_re_r[a][0]) + TOTAL_W'(half_re_r[a][1]);
-      total_im_r[a] <= TOTAL_W'(half_im_r[a][0]) + TOTAL_W'(half_im_r[a][1]);
+      total_re_r[a] <= half_re_r[a][0] + half_re_r[a][1];
+      total_im_r[a] <= half_im_r[a][0] + half_im_r[a][1];
     end
 
     sym_r <= sym_nxt;
     sat_r <= clamp_re | clamp_im;
     out_sym_r <= sym_r;
-    out_sat_r <= sat_r & {EQ_POLS{i_valid}};
+  end
+
+  // saturation flags of valid beats only
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_sat_r <= '0;
+    end else begin
+      out_sat_r <= sat_r & {EQ_POLS{i_valid}};
+    end
   end
 
   assign o_sym = out_sym_r;
