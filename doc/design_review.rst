@@ -385,6 +385,50 @@ taken, because the full-size synthesis of the unit showed the opposite.
      - ``test_eq_err.test_every_mode_and_format``, and ``make synth`` of
        ``nc_eq_err``
 
+Findings on the frequency estimate's mean
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A commit that lowered ``FAVG`` left the averaging register wider than the
+CORDIC's 28 bits, and the mean wrapped. The rule of the mean was changed so
+that the CORDIC takes the register shifted together into its 28 bits. The
+changed section was reviewed by one reviewer who had only the requirements and
+the specification, and the RTL follows the reviewed rule. The reviewer also
+recomputed the 42-bit register, the CORDIC's words and the filter, frequency,
+gradient and error power products at the corners of their operands, and found
+them sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - With ``t`` never below ``FAVG``, a register built at ``FAVG`` 4 and
+       read at 15 gives ``m = (1, -1)`` and ``F`` = -8510, about 2 GHz off,
+       and the CORDIC is up to 9 counts off at ``FAVG`` 8 in steady state.
+     - medium
+     - ``t`` is the least shift that brings both components of ``acc`` into
+       28 bits, whatever ``FAVG`` is, since the angle of ``acc`` is the angle
+       of the running mean.
+     - ``test_eq_edges.test_mean_after_favg_raise``,
+       ``test_eqmodel.test_frequency_mean_nominal``
+   * - "Into 28 bits" did not say signed, and a magnitude reading lets the
+       CORDIC's 30-bit words overflow.
+     - low
+     - The range is given as -2^27 .. 2^27 - 1.
+     - ``test_eqmodel.test_mean_shift_limits``
+   * - The rule did not say which beat's ``FAVG`` sets ``t`` where a commit
+       falls between two updates.
+     - low
+     - Gone with the first fix, because ``t`` depends on ``acc`` alone.
+     - ``test_eq_edges.test_mean_after_favg_drop``
+   * - The rule was given twice, in words and as ``m = acc >> t``.
+     - low
+     - Given once, as ``m = acc >> t`` with its definition of ``t``.
+     - the specification, "Frequency estimate"
+
 CD compensator
 --------------
 

@@ -196,10 +196,12 @@ that the mean of ``|y|^2 / 2^ZSH`` is near 700: 5 for 16-QAM at ``G = 48``
 
 The averaging register is complex, 42 bits per component, and takes
 ``acc = acc - (acc >> FAVG) + sum`` with the 4-bit ``FAVG`` of the bank, so
-that it holds ``2^FAVG`` times the running mean without losing the fraction.
-``F`` becomes the angle of ``m = acc >> FAVG`` (28 bits per component) from a
-16-iteration CORDIC, with 65,536 counts to a turn, taken as a signed 16-bit
-value:
+that it follows ``2^FAVG`` times the running mean without losing the fraction.
+``F`` becomes the angle of ``acc``, which is the angle of the running mean
+whatever ``FAVG`` the register was built under, from a 16-iteration CORDIC
+with 65,536 counts to a turn, taken as a signed 16-bit value. The CORDIC takes
+``m = acc >> t``, where ``t`` (0 to 14) is the smallest shift that brings both
+components into -2^27 .. 2^27 - 1, in these steps:
 
 1. ``(x, y) = (m_re, m_im)``. If both are zero the angle is 0. If
    ``x < 0``, ``(x, y) = (-x, -y)`` and ``z = 32768``, otherwise ``z = 0``.
@@ -408,7 +410,7 @@ derotation products, ``z2`` with its sum and difference                12       
 test phase products, ``z4``                                            14         search, frequency
 ``w``, sum of ``z4``                                                   15         search, frequency
 levels of ``w``, averaging register                                    16         search, frequency
-distance, ``m = acc >> FAVG``                                          17         search, frequency
+distance, ``m = acc >> t``                                             17         search, frequency
 metric, CORDIC fold                                                    18         search, frequency
 window pairs                                                           19         search
 window sums                                                            20         search

@@ -25,6 +25,8 @@ module nc_eq_freq
   localparam int SQ1_W = 2 * Z1_W + 1;
   localparam int SQ2_W = 2 * Z2_W + 1;
   localparam int LOOP_W = FACC_W + 1;
+  localparam int SPREAD_W = FACC_W - FMEAN_W;
+  localparam int SHIFTS = SPREAD_W + 1;
 
   localparam int CORDIC_W = FMEAN_W + 2;
   localparam int LOW_W = CORDIC_W / 2;
@@ -102,10 +104,24 @@ module nc_eq_freq
     return {high, part.low};
   endfunction
 
+  // whether the mean is acc >> t by the rule, for the assertion
+  function automatic logic follows_rule(facc_t re, facc_t im, logic signed [FMEAN_W-1:0] mean_re,
+                                        logic signed [FMEAN_W-1:0] mean_im);
+    int needed;
+
+    needed = SPREAD_W;
+    for (int trial = SPREAD_W - 1; trial >= 0; trial--) begin
+      if ((re >>> trial) == FACC_W'(FMEAN_W'(re >>> trial))
+          && (im >>> trial) == FACC_W'(FMEAN_W'(im >>> trial))) begin
+        needed = trial;
+      end
+    end
+    return FACC_W'(mean_re) == (re >>> needed) && FACC_W'(mean_im) == (im >>> needed);
+  endfunction
+
   logic                        valid_r      [           1:ACC_STAGE];
   logic                        bank_r       [           1:ACC_STAGE];
   logic                        update_r     [ACC_STAGE+1:LAST_STAGE];
-  logic        [   FAVG_W-1:0] mean_favg_r;
 
   // fourth power by lane
   logic signed [    SYM_W-1:0] sym_i_r      [          SEARCH_LANES];
@@ -152,12 +168,16 @@ module nc_eq_freq
   facc_t                       acc_i_r;
   facc_t                       acc_q_r;
 
-  // cordic
+  // mean
+  logic        [ SPREAD_W-1:0] mean_spread;
+  logic        [   SHIFTS-1:0] mean_fits;
+  logic        [   SHIFTS-1:0] mean_take;
   logic signed [  FMEAN_W-1:0] mean_i;
   logic signed [  FMEAN_W-1:0] mean_q;
   logic signed [  FMEAN_W-1:0] mean_i_r;
   logic signed [  FMEAN_W-1:0] mean_q_r;
-  logic                        mean_zero_r;
+
+  // cordic
   coord_t                      x_r          [           0:LAST_ITER];
   coord_t                      y_r          [           0:LAST_ITER];
   logic        [   FREQ_W-1:0] z_r          [           0:LAST_ITER];
@@ -321,20 +341,36 @@ module nc_eq_freq
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    mean_favg_r <= acc_favg_r;
-  end
+  // The CORDIC takes acc >>> t, with t the least shift that brings both
+  // components into FMEAN_W, because the register can hold the mean scaled by
+  // any FAVG it was built under. The shift is picked one-hot from the sign
+  // spread of the top bits, to keep a count encoder out of the path ahead of
+  // the shifter.
+  always_comb begin
+    for (int bit_index = 0; bit_index < SPREAD_W; bit_index++) begin
+      mean_spread[bit_index] =
+          (acc_i_r[FMEAN_W+bit_index] != acc_i_r[FMEAN_W-1+bit_index])
+          || (acc_q_r[FMEAN_W+bit_index] != acc_q_r[FMEAN_W-1+bit_index]);
+    end
+    for (int shift = 0; shift < SHIFTS; shift++) begin
+      mean_fits[shift] = (mean_spread >> shift) == '0;
+    end
+    mean_take = mean_fits & ~{mean_fits[SHIFTS-2:0], 1'b0};
 
-  // mean, then the cordic fold to the right half-plane
-  assign mean_i = FMEAN_W'(acc_i_r >>> mean_favg_r);
-  assign mean_q = FMEAN_W'(acc_q_r >>> mean_favg_r);
+    mean_i = '0;
+    mean_q = '0;
+    for (int shift = 0; shift < SHIFTS; shift++) begin
+      mean_i |= {FMEAN_W{mean_take[shift]}} & FMEAN_W'(acc_i_r >>> shift);
+      mean_q |= {FMEAN_W{mean_take[shift]}} & FMEAN_W'(acc_q_r >>> shift);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     mean_i_r <= mean_i;
     mean_q_r <= mean_q;
-    mean_zero_r <= (mean_i == '0) && (mean_q == '0);
   end
 
+  // cordic fold to the right half-plane
   always_ff @(posedge i_clk) begin
     if (mean_i_r < 0) begin
       x_r[0] <= -CORDIC_W'(mean_i_r);
@@ -345,7 +381,7 @@ module nc_eq_freq
       y_r[0] <= CORDIC_W'(mean_q_r);
       z_r[0] <= '0;
     end
-    zero_r[0] <= mean_zero_r;
+    zero_r[0] <= (mean_i_r == '0) && (mean_q_r == '0);
   end
 
   // cordic iterations, each over two stages, the low halves first
@@ -457,10 +493,10 @@ module nc_eq_freq
   else $error("averaging register overflow");
 
   a_mean_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      update_r[ACC_STAGE+1] |-> FACC_W'(mean_i) == (acc_i_r >>> mean_favg_r)
-      && FACC_W'(mean_q) == (acc_q_r >>> mean_favg_r))
-  else $error("mean outside FMEAN_W");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) update_r[ACC_STAGE+1] |-> follows_rule(
+      acc_i_r, acc_q_r, mean_i, mean_q
+  ))
+  else $error("mean is not acc >> t within FMEAN_W");
 
   a_cordic_x_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) update_r[FOLD_STAGE+1] |-> x_r[0] >= 0)

@@ -57,6 +57,7 @@ class EqConfig:
     z1_w: int = 13
     z2_shift: int = 10
     z4_shift: int = 10
+    mean_w: int = 28
     cordic_iter: int = 16
     epm_w: int = 28
     epm_shift: int = 8
@@ -364,6 +365,20 @@ def freq_sum(sym_i, sym_q, zsh, geometry, config=None):
     return int(z4_i.sum()), int(z4_q.sum())
 
 
+def mean_shift(acc_re, acc_im, config=None):
+    """Shift t of m = acc >> t that the CORDIC takes: the least that brings both components into its word.
+
+    The angle of acc is the angle of the running mean whatever FAVG the
+    register was built under.
+    """
+    config = config or EqConfig()
+    low, high = -(1 << (config.mean_w - 1)), (1 << (config.mean_w - 1)) - 1
+    shift = 0
+    while not (low <= acc_re >> shift <= high and low <= acc_im >> shift <= high):
+        shift += 1
+    return shift
+
+
 def freq_update(acc_re, acc_im, sym_i, sym_q, favg, zsh, geometry, config=None):
     """One beat's update of one polarization: returns (acc_re, acc_im, F).
 
@@ -371,9 +386,10 @@ def freq_update(acc_re, acc_im, sym_i, sym_q, favg, zsh, geometry, config=None):
     """
     config = config or EqConfig()
     sum_re, sum_im = freq_sum(sym_i, sym_q, zsh, geometry, config)
-    acc_re = acc_re - (acc_re >> favg) + sum_re
-    acc_im = acc_im - (acc_im >> favg) + sum_im
-    return acc_re, acc_im, cordic_angle(acc_re >> favg, acc_im >> favg, config.cordic_iter)
+    acc_re = int(acc_re) - (int(acc_re) >> favg) + sum_re
+    acc_im = int(acc_im) - (int(acc_im) >> favg) + sum_im
+    shift = mean_shift(acc_re, acc_im, config)
+    return acc_re, acc_im, cordic_angle(acc_re >> shift, acc_im >> shift, config.cordic_iter)
 
 
 # gradient and input power

@@ -276,6 +276,109 @@ def test_frequency_estimate_tracks_ramp():
         assert abs(freq - want) < 0.01 * 2 ** 18 * 0.004 + 8
 
 
+def circular(a, b):
+    return (a - b + 32768) % 65536 - 32768
+
+
+def fitting_shift(acc_re, acc_im):
+    """least t with both acc >> t in -2^27 .. 2^27 - 1, from the bit lengths"""
+    return max(0, max((v if v >= 0 else ~v).bit_length() - 27 for v in (acc_re, acc_im)))
+
+
+def test_mean_shift_limits():
+    top = (1 << 27) - 1
+    bottom = -(1 << 27)
+    assert fixed.mean_shift(top, 0) == 0
+    assert fixed.mean_shift(top + 1, 0) == 1
+    assert fixed.mean_shift(0, bottom) == 0
+    assert fixed.mean_shift(0, bottom - 1) == 1
+    assert fixed.mean_shift(bottom << 9, top) == 9
+    assert fixed.mean_shift(0, 0) == 0
+    # both components take the shift of the wider one, up to 14 for 42 bits
+    assert fixed.mean_shift(5, 1 << 40) == 14
+    assert fixed.mean_shift(-(1 << 41), 1 << 20) == 14
+    assert fixed.mean_shift((1 << 41) - 1, -(1 << 41)) == 14
+
+    rng = np.random.default_rng(42)
+    for _ in range(2000):
+        parts = [int(v) >> int(s) for v, s in zip(rng.integers(-(1 << 41), 1 << 41, 2), rng.integers(0, 42, 2))]
+        assert fixed.mean_shift(*parts) == fitting_shift(*parts)
+
+
+def offset_symbols(rng, beats, lanes, step, level=60):
+    """16-QAM filter outputs turning by step turns per symbol, (beats, lanes) each."""
+    points = rng.choice([-3, -1, 1, 3], (beats, lanes)) + 1j * rng.choice([-3, -1, 1, 3], (beats, lanes))
+    turn = np.exp(2j * np.pi * step * np.arange(beats * lanes)).reshape(beats, lanes)
+    y = level * points * turn
+    return np.clip(np.round(y.real), -256, 255), np.clip(np.round(y.imag), -256, 255)
+
+
+def test_frequency_mean_after_favg_drop():
+    """a register built at FAVG 15 and read at FAVG 4 gives the angle of the running mean"""
+    geo = Geometry.of(128)
+    rng = np.random.default_rng(40)
+    sym_i, sym_q = offset_symbols(rng, 360, 128, 0.002)
+    acc_re = acc_im = 0
+    for beat in range(300):
+        acc_re, acc_im, before = fixed.freq_update(acc_re, acc_im, sym_i[beat], sym_q[beat], 15, 0, geo)
+    assert not -(1 << 27) <= acc_re >> 4 < 1 << 27
+
+    wide = 0
+    for beat in range(300, 360):
+        acc_re, acc_im, freq = fixed.freq_update(acc_re, acc_im, sym_i[beat], sym_q[beat], 4, 0, geo)
+        shift = fitting_shift(acc_re, acc_im)
+        wide += shift > 4
+        assert freq == fixed.cordic_angle(acc_re >> shift, acc_im >> shift)
+        angle = math.atan2(acc_im, acc_re) / (2 * math.pi) * 65536
+        assert abs(circular(freq, round(angle))) <= 4
+        assert abs(circular(freq, before)) < 400
+    assert wide >= 10
+
+
+def test_frequency_mean_nominal():
+    """with the nominal settings the register fits without a shift of FAVG, and F is its angle"""
+    geo = Geometry.of(128)
+    rng = np.random.default_rng(41)
+    sym_i, sym_q = offset_symbols(rng, 200, 128, 0.001, level=48)
+    for favg in (8, 12, 15):
+        acc_re = acc_im = 0
+        for beat in range(200):
+            acc_re, acc_im, freq = fixed.freq_update(acc_re, acc_im, sym_i[beat], sym_q[beat], favg, 5, geo)
+            shift = fitting_shift(acc_re, acc_im)
+            assert shift <= favg
+            assert freq == fixed.cordic_angle(acc_re >> shift, acc_im >> shift)
+            if math.hypot(acc_re, acc_im) > 4096:
+                angle = math.atan2(acc_im, acc_re) / (2 * math.pi) * 65536
+                assert abs(circular(freq, round(angle))) <= 4
+
+
+def test_fir_corner_products_are_exact():
+    """taps at -512-512j on samples at -256-256j: each product is 2^18 j, and every symbol clamps to (0, 255)"""
+    lanes = 8
+    tap = np.full((4, 15), -512)
+    ext = [np.full(13 + 2 * lanes, -256) for _ in range(4)]
+    x_i, x_q, y_i, y_q, x_sat, y_sat = fixed.fir_beat(tap, tap, *ext, lanes)
+    assert (x_i == 0).all() and (y_i == 0).all()
+    assert (x_q == 255).all() and (y_q == 255).all()
+    assert x_sat.all() and y_sat.all()
+
+    twin = EqTwin(lanes)
+    twin.cycle(False)
+    write(twin, regs.MODE, 0x00050110)
+    write(twin, regs.COMMIT, 1)
+    load_taps(twin, np.full((4, 15), -(1 << 23)), np.full((4, 15), -(1 << 23)))
+    assert (twin.taps()[0] == -512).all() and (twin.taps()[1] == -512).all()
+    beats = 5
+    corner = np.full(2 * lanes, -256)
+    for _ in range(beats):
+        twin.cycle(True, corner, corner, corner, corner)
+    idle(twin, 12)
+    assert len(twin.outputs) == beats
+    for _, sx_i, sx_q, sy_i, sy_q in twin.outputs:
+        assert (sx_i == 0).all() and (sy_i == 0).all() and (sx_q == 255).all() and (sy_q == 255).all()
+    assert twin.counters["sat_x"] == twin.counters["sat_y"] == beats * lanes
+
+
 # the cycle model
 
 @pytest.mark.parametrize("lanes", [8, 128])
