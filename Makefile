@@ -50,7 +50,7 @@ SYNTH_BORDER_UNITS = $(foreach unit,$(SYNTH_ALL_UNITS),$(if $(SYNTH_KEEP_$(unit)
 # layout size and units
 PNR_LANES = 8
 PNR_DIR = $(BUILD)/pnr
-NC_PNR_UNITS = nc_csr nc_polar nc_fot nc_metric_cell nc_metric_lane nc_window nc_unwrap nc_out
+NC_PNR_UNITS = nc_csr nc_polar nc_fot nc_metric_cell nc_metric_lane nc_metric_settings nc_window nc_unwrap nc_out
 EQ_PNR_UNITS = nc_eq_csr nc_eq_taps nc_eq_grad nc_eq_fir nc_eq_search nc_eq_freq nc_eq_err
 
 # The error unit places two copies of the routed search as macros, from the
@@ -202,7 +202,7 @@ synth:
 	test $$failed -eq 0 && test $$missed -eq 0
 
 # One unit at a time, because the 8-lane top is far larger than the flow can
-# place here. The metric is laid out as its lane and its cell.
+# place here. The metric is laid out as its settings unit, its lane and its cell.
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	@$(PYTHON) syn/pnr_report.py $(PNR_DIR) $(PNR_UNITS)
 

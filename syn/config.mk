@@ -15,6 +15,18 @@ endif
 export VERILOG_DEFINES = -D NC_LANES=8 -D NC_ASAP7_MACROS
 export SDC_FILE = $(NC_REPO)/syn/nc_top.sdc
 
+# Border figure of each block, the earliest time at which a signal between
+# two of its units may change (syn/nc_top.sdc). Outputs that leave earlier at
+# BC take hold buffers, and so do inputs whose registers are clocked later at
+# WC. Neath-CPR's figure lies below the earliest outputs of its fastest units.
+# The equalizer's trees are deeper and further apart, and its figure puts hold
+# buffers on the outputs of its register unit so that fewer go into the
+# inputs of the filter, gradient, tap and error units.
+export NC_BORDER_CLOCK = 70
+ifneq ($(filter nc_eq_%,$(DESIGN_NAME)),)
+export NC_BORDER_CLOCK = 250
+endif
+
 # symbol fifo macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib

@@ -2,30 +2,34 @@
 set clock_period 2083
 set clock_port i_clk
 set reset_port i_rst_n
-set clock_insertion 150
 
-# each unit's layout settings give its own tree's insertion
+# Every unit of a block is laid out against the same two border figures, so
+# that the unit that drives a border and the unit that takes it are held to
+# the same times. The block's clock is taken to reach every unit's clock pin
+# at once. A border signal may change from border_clock ps after the edge on,
+# and it has settled half a period after the edge. Each side keeps the clock
+# uncertainty for itself, so a border keeps 20 ps of hold and 80 ps of setup
+# for the wires and the clock skew between the units.
+set border_clock 150
+set border_settle [expr {0.5 * $clock_period}]
+if {[info exists ::env(NC_BORDER_CLOCK)] && $::env(NC_BORDER_CLOCK) ne ""} {
+  set border_clock $::env(NC_BORDER_CLOCK)
+}
+
+# estimate of the unit's own tree, until the tree is built
+set clock_insertion $border_clock
 if {[info exists ::env(NC_CLOCK_INSERTION)] && $::env(NC_CLOCK_INSERTION) ne ""} {
   set clock_insertion $::env(NC_CLOCK_INSERTION)
 }
 
-# port budgets
-set input_delay_max [expr {0.2 * $clock_period}]
-set input_delay_min 60
-set output_delay_max [expr {0.2 * $clock_period}]
-set output_delay_min 0
-
 create_clock -name core_clk -period $clock_period [get_ports $clock_port]
 
-# The neighbouring blocks' registers hang on the same clock tree, so the
-# ports are timed against a virtual clock with about our own insertion delay.
-# Without it every input bit needs hold buffers once the tree is built.
+# The neighbouring units' registers, timed as if clocked at the border figure
+# with no delay before or after them.
 create_clock -name io_clk -period $clock_period
-set_clock_latency -source $clock_insertion [get_clocks io_clk]
+set_clock_latency -source $border_clock [get_clocks io_clk]
 
-# Until the tree is built the core clock gets the same insertion as an ideal
-# latency, so the ports are timed alike before and after it. The propagated
-# clock replaces this figure from clock tree synthesis on.
+# The propagated clock replaces this figure from clock tree synthesis on.
 set_clock_latency $clock_insertion [get_clocks core_clk]
 
 set_clock_uncertainty -setup 40 [get_clocks {core_clk io_clk}]
@@ -34,10 +38,26 @@ set_clock_uncertainty -hold 10 [get_clocks {core_clk io_clk}]
 set input_ports [all_inputs -no_clocks]
 set output_ports [all_outputs]
 
+# port budgets
+set input_delay_max [expr {$border_settle - $border_clock}]
+set output_delay_max [expr {$clock_period - $border_settle + $border_clock}]
+
 set_input_delay -clock io_clk -max $input_delay_max $input_ports
-set_input_delay -clock io_clk -min $input_delay_min $input_ports
+set_input_delay -clock io_clk -min 0 $input_ports
 set_output_delay -clock io_clk -max $output_delay_max $output_ports
-set_output_delay -clock io_clk -min $output_delay_min $output_ports
+set_output_delay -clock io_clk -min 0 $output_ports
+
+# The APB port is the block's own, not a border between its units, and the
+# error of a transfer is decoded in its access cycle. Its ports keep budgets of
+# a fifth of the period on each side for the bus master's logic.
+set apb_inputs [get_ports -quiet {i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*}]
+set apb_outputs [get_ports -quiet {o_pready o_prdata* o_pslverr}]
+if {[llength $apb_inputs] > 0} {
+  set_input_delay -clock io_clk -max [expr {0.2 * $clock_period}] $apb_inputs
+}
+if {[llength $apb_outputs] > 0} {
+  set_output_delay -clock io_clk -max [expr {0.2 * $clock_period}] $apb_outputs
+}
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $input_ports
 set_load 3.0 $output_ports

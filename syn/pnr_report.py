@@ -95,14 +95,14 @@ def unit_row(pnr_dir, unit):
     if bool(read(drc_report).strip()) != (row["drc"] > 0):
         raise ReportError(f"{drc_report}: disagrees with {row['drc']} violations in {path}")
 
-    # port clock against the unit's own tree
+    # border figure against the unit's own tree
     path = logs / "6_report.json"
     sdc = top / "results" / PLATFORM / unit / "base" / "6_final.sdc"
     match = PORT_LATENCY.search(read(sdc))
     if not match:
         raise ReportError(f"{sdc}: no source latency of io_clk")
     try:
-        row["port clock"] = float(match.group(1))
+        row["border clock"] = float(match.group(1))
     except ValueError:
         raise ReportError(f"{sdc}: cannot parse '{match.group(0)}'") from None
     for corner in CORNERS:
@@ -160,7 +160,7 @@ def main(argv):
     header = ["unit", "cells", "area um2", "util %"] + [f"{s} ps" for s in slacks]
     header += ["drc", "final drc", "unrouted", "result"]
     line = "{:<16} " + " ".join(f"{{:>{max(len(name), 8)}}}" for name in header[1:])
-    clock_header = ["unit", "port clock ps"]
+    clock_header = ["unit", "border clock ps"]
     clock_header += [f"{corner} tree ps" for corner in CORNERS]
     clock_header += ["hold buffers", "at inputs", "at outputs"]
     clock_line = "{:<16} " + " ".join(f"{{:>{len(name)}}}" for name in clock_header[1:])
@@ -184,11 +184,11 @@ def main(argv):
         fields.append("missed " + ", ".join(missed) if missed else "met")
         print(line.format(unit, *fields))
 
-    # port clock, own tree and the hold buffers that ports need
+    # border figure, own tree and the hold buffers that ports need
     print()
     print(clock_line.format(*clock_header))
     for unit, row in rows.items():
-        fields = [f"{row['port clock']:.0f}"]
+        fields = [f"{row['border clock']:.0f}"]
         fields += [
             f"{row[f'{corner} tree min']:.0f}-{row[f'{corner} tree max']:.0f}" for corner in CORNERS
         ]

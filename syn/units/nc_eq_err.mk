@@ -16,12 +16,14 @@ export IO_CONSTRAINTS = $(NC_REPO)/syn/pins_bottom.tcl
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PDN_TCL = $(NC_REPO)/syn/pdn_macros.tcl
 
-# The port clock takes 400 ps, within the tree at BC (92 to 494 ps). The tree
-# is built out to the searches' own insertion and reaches 892 ps at WC, so the
-# inputs keep about 9,600 hold buffers. A figure near the WC tree would put
-# them on every output at BC instead.
-export NC_CLOCK_INSERTION = 400
-
 # Hold is repaired with 10 ps in hand, because the routed tree comes out
 # faster than its estimate before detailed routing.
 export HOLD_SLACK_MARGIN = 10
+
+# ideal clock latency until the tree is built
+export NC_CLOCK_INSERTION = 400
+
+# Hold at the border figure takes more buffers than the flow's own repair
+# places, so a second pass follows clock tree synthesis.
+export POST_CTS_TCL = $(NC_REPO)/syn/hold_repair.tcl
+export NC_HOLD_BUFFER_PERCENT = 100

@@ -10,15 +10,15 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.45
 
-# The port clock takes 410 ps, between the routed tree at BC (344 to 396 ps)
-# and at WC (631 to 720 ps), so about 2,000 hold buffers stay at the inputs,
-# and the decision outputs, which leave straight from registers, have only
-# their clock-to-output delay to meet hold at BC. At 180 ps the flow had put
-# 3,726 hold buffers in after the tree was built, against 1,520 at this
-# figure with no hold margin.
-export NC_CLOCK_INSERTION = 410
-
 # Hold is repaired with 40 ps in hand, because the last repair after global
 # routing sees the BC tree at 378 to 436 ps and the routed tree there comes out
 # about 31 ps earlier.
 export HOLD_SLACK_MARGIN = 40
+
+# ideal clock latency until the tree is built
+export NC_CLOCK_INSERTION = 410
+
+# The search's ports face only the error unit, whose layout times them
+# through the search's timing models, so the search keeps a border figure
+# of its own near its tree at BC (344 to 396 ps).
+export NC_BORDER_CLOCK = 410

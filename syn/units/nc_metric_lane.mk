@@ -1,7 +1,5 @@
 # pins on every track of M4 and M5
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# The port clock takes 70 ps of insertion, which keeps every output clear of
-# hold at BC, where the tree comes out at 70 to 82 ps. At WC the tree comes
-# out at 131 to 157 ps, above the figure, so 163 inputs keep hold buffers.
+# ideal clock latency until the tree is built
 export NC_CLOCK_INSERTION = 70

@@ -8,6 +8,5 @@ export CORE_UTILIZATION =
 export DIE_AREA = 0 0 36 36
 export CORE_AREA = 2 2 34 34
 
-# The port clock keeps the 150 ps default. At 96 ps, about the unit's own tree
-# at WC, the outputs ended 1.7 ps short of hold at BC, where the tree comes out
-# at 43 to 51 ps, so the inputs keep their hold buffers instead.
+# ideal clock latency until the tree is built
+export NC_CLOCK_INSERTION = 150
