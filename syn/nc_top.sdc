@@ -47,6 +47,27 @@ set_input_delay -clock io_clk -min 0 $input_ports
 set_output_delay -clock io_clk -max $output_delay_max $output_ports
 set_output_delay -clock io_clk -min 0 $output_ports
 
+# Two kinds of border settle earlier or later than half a period, with the
+# same figure on both sides. The banks of a register unit (o_banks, i_banks)
+# leave straight from its registers and have settled after three tenths of the
+# period, which leaves their hold buffers room at WC, and the frequency
+# estimate that it reads back (o_freq, i_freq) only enters its read and write
+# registers and may take four fifths.
+set bank_inputs [get_ports -quiet -regexp {i_banks(\[.*)?}]
+set bank_outputs [get_ports -quiet -regexp {o_banks(\[.*)?}]
+set readback_inputs [get_ports -quiet -regexp {i_freq(\[.*)?}]
+set readback_outputs [get_ports -quiet -regexp {o_freq(\[.*)?}]
+foreach {ports settle} [list $bank_inputs 0.3 $readback_inputs 0.8] {
+  if {[llength $ports] > 0} {
+    set_input_delay -clock io_clk -max [expr {$settle * $clock_period - $border_clock}] $ports
+  }
+}
+foreach {ports settle} [list $bank_outputs 0.3 $readback_outputs 0.8] {
+  if {[llength $ports] > 0} {
+    set_output_delay -clock io_clk -max [expr {(1 - $settle) * $clock_period + $border_clock}] $ports
+  }
+}
+
 # The APB port is the block's own, not a border between its units, and the
 # error of a transfer is decoded in its access cycle. Its ports keep budgets of
 # a fifth of the period on each side for the bus master's logic.

@@ -9,3 +9,12 @@ export CORE_AREA = 2 2 98 98
 
 # ideal clock latency until the tree is built
 export NC_CLOCK_INSERTION = 140
+
+# The outputs leave before the border figure at BC, so hold takes more
+# buffers than the flow's own repair places.
+export POST_CTS_TCL = $(NC_REPO)/syn/hold_repair.tcl
+export NC_HOLD_BUFFER_PERCENT = 100
+
+# Hold is repaired with 40 ps in hand, because the routed outputs come out
+# faster at BC than their estimate after global routing.
+export HOLD_SLACK_MARGIN = 40

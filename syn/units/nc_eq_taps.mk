@@ -3,3 +3,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # ideal clock latency until the tree is built
 export NC_CLOCK_INSERTION = 200
+
+# Hold is repaired with 40 ps in hand, because the routed outputs come out
+# faster at BC than their estimate after global routing.
+export HOLD_SLACK_MARGIN = 40
