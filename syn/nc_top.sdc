@@ -50,13 +50,15 @@ set_output_delay -clock io_clk -min 0 $output_ports
 # Two kinds of border settle earlier or later than half a period, with the
 # same figure on both sides. The banks of a register unit (o_banks, i_banks)
 # leave straight from its registers and have settled after three tenths of the
-# period, which leaves their hold buffers room at WC, and the frequency
-# estimate that it reads back (o_freq, i_freq) only enters its read and write
-# registers and may take four fifths.
+# period, which leaves their hold buffers room at WC. The frequency estimate
+# and error power that it reads back (o_freq, o_epm) and the errors of the
+# adaptation lanes (o_err_*) reach registers through at most a read
+# multiplexer on the receiving side, and may take four fifths, because the
+# error unit forms them in registers that its tree clocks late.
 set bank_inputs [get_ports -quiet -regexp {i_banks(\[.*)?}]
 set bank_outputs [get_ports -quiet -regexp {o_banks(\[.*)?}]
-set readback_inputs [get_ports -quiet -regexp {i_freq(\[.*)?}]
-set readback_outputs [get_ports -quiet -regexp {o_freq(\[.*)?}]
+set readback_inputs [get_ports -quiet -regexp {i_(freq|epm|err_[xy]_[iq])(\[.*)?}]
+set readback_outputs [get_ports -quiet -regexp {o_(freq|epm|err_[xy]_[iq])(\[.*)?}]
 foreach {ports settle} [list $bank_inputs 0.3 $readback_inputs 0.8] {
   if {[llength $ports] > 0} {
     set_input_delay -clock io_clk -max [expr {$settle * $clock_period - $border_clock}] $ports
@@ -68,16 +70,17 @@ foreach {ports settle} [list $bank_outputs 0.3 $readback_outputs 0.8] {
   }
 }
 
-# The APB port is the block's own, not a border between its units, and the
-# error of a transfer is decoded in its access cycle. Its ports keep budgets of
-# a fifth of the period on each side for the bus master's logic.
-set apb_inputs [get_ports -quiet {i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*}]
-set apb_outputs [get_ports -quiet {o_pready o_prdata* o_pslverr}]
-if {[llength $apb_inputs] > 0} {
-  set_input_delay -clock io_clk -max [expr {0.2 * $clock_period}] $apb_inputs
+# The APB port and the reset are the block's own, not borders between its
+# units. The error of a transfer is decoded in its access cycle, and the reset
+# fans out to every register of a unit, so these ports keep budgets of a fifth
+# of the period on each side for the logic outside the block.
+set block_inputs [get_ports -quiet {i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot* i_rst_n}]
+set block_outputs [get_ports -quiet {o_pready o_prdata* o_pslverr}]
+if {[llength $block_inputs] > 0} {
+  set_input_delay -clock io_clk -max [expr {0.2 * $clock_period}] $block_inputs
 }
-if {[llength $apb_outputs] > 0} {
-  set_output_delay -clock io_clk -max [expr {0.2 * $clock_period}] $apb_outputs
+if {[llength $block_outputs] > 0} {
+  set_output_delay -clock io_clk -max [expr {0.2 * $clock_period}] $block_outputs
 }
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $input_ports
