@@ -280,12 +280,12 @@ the asap7 platform of the stock OpenROAD flow, one unit at a time, from
 cells after synthesis, far beyond what the flow can place on the project's
 machines, so every unit is laid out on its own: ``nc_csr``, ``nc_polar``,
 ``nc_fot``, ``nc_window``, ``nc_unwrap``, ``nc_out``, and the metric as its
-lane (``nc_metric_lane``) and its cell (``nc_metric_cell``). The flat 8-lane
-metric is about 680,000 cells per polarization and is not laid out whole.
-Each unit's die, pins, hold margin and port clock insertion are set in
-``syn/units/<unit>.mk``, which ``config.mk`` includes. The SDC is the same
-for every unit, so the ports of the inner units carry the same 20% input and
-output budgets as the top's ports.
+settings unit (``nc_metric_settings``, the bank copies, weight offsets, group
+copies and tag pipeline), its lane (``nc_metric_lane``) and its cell
+(``nc_metric_cell``), which make up all of it. The flat 8-lane metric is
+about 680,000 cells per polarization and is not laid out whole. Each unit's
+die, pins and hold margin are set in ``syn/units/<unit>.mk``, which
+``config.mk`` includes, and the SDC is the same for every unit.
 
 The equalizer is laid out beside it in the same way, from the same
 configuration and SDC, with its units read from ``rtl/nc_eq_top.f``:
@@ -317,24 +317,61 @@ same make call lays out, because that layout deletes the old abstract first
 and writes the new one last, so ``make -j pnr`` keeps the order of a serial
 run. Otherwise it lays out any abstract that is missing.
 
-The ports are timed against a virtual clock that stands for the
-neighbouring registers on the same clock tree, so its insertion should match
-the unit's own tree. The SDC reads it from ``NC_CLOCK_INSERTION``, which each
-unit's settings give, and takes 150 ps where none is given (``make synth``).
-Before the tree is built the core clock has the same figure as an ideal
-latency, and the tree is built out to about the figure at WC where it would
-otherwise be faster. At BC the tree comes out at a little over half its WC
-insertion, and one figure serves both corners. Input hold is tightest at WC,
-where a figure below the tree needs hold buffers at the inputs, and output
-hold at BC, where a figure above the tree needs them at the outputs. Each
-unit's settings give its figure, the tree that it gave and the ports that
-still need hold buffers. Hold is repaired last after global routing, against
-the tree as its estimate gives it. The routed tree of ``nc_eq_search`` comes
-out about 31 ps earlier at BC than that estimate, and its decision outputs
-leave straight from registers. Its hold is therefore repaired with a 40 ps
-margin, under which the outputs meet hold at BC by 5.04 ps, where a 10 ps
-margin left them 2.02 ps short. The larger margin takes the search from 4,060
-hold buffers to 17,616 (``make pnr``).
+Every border between two units of a block is timed from both sides by the
+same two figures, which the SDC gives both units alike. The top is taken to
+bring the clock edge to every unit's clock pin at the same time, so that the
+times at every unit's ports count from one edge. A border signal may change
+from the block's border figure on, 70 ps for Neath-CPR and 250 ps for the
+equalizer (``NC_BORDER_CLOCK`` in ``config.mk``), and it has settled half a
+period (1,041.5 ps) after the edge. The SDC times the ports against a virtual
+clock with the border figure as its insertion. An input changes at that
+figure at the earliest and at half the period at the latest. An output must
+not change before that figure plus the hold uncertainty, and must have
+settled by half the period less the setup uncertainty. The unit that drives a
+border is thus held to the times that the unit behind it assumes, with the
+clock uncertainty of each side to spare: 20 ps of hold and 80 ps of setup at
+every border, for the wires between the units and the skew of the top's tree
+between their clock pins. Two kinds of border settle at other times, with the
+same figure on both sides. The equalizer's banks (``o_banks`` of the register
+unit, ``i_banks`` of the units that read them) leave straight from registers
+and have settled after three tenths of the period, because the error unit
+feeds them through long logic into its registers and its searches. The
+frequency estimate and error power that a register unit reads back
+(``o_freq``, ``o_epm``) and the errors that the gradient unit takes
+(``o_err_*``) reach registers on the receiving side through at most a read
+multiplexer, and may take four fifths of the period, because the error unit
+forms them in registers that its tree clocks late. The APB ports
+of the register units and the reset are the block's own, not borders, and
+keep a fifth of the period on each side, because the error of a transfer is
+decoded in its access cycle and the reset fans out to every register of a
+unit.
+``make synth`` reads the same SDC, with 150 ps as the border figure and as
+the ideal latency of the core clock.
+
+One border figure serves both corners. An output that can change before it
+at BC takes hold buffers, and so does an input whose registers are clocked
+well after it at WC. Neath-CPR's figure lies below the earliest outputs of
+its fastest units, so its hold buffers go to the inputs of the units with
+deeper trees, ``nc_window`` most of all. The equalizer's trees are deeper and
+further apart, and its figure puts hold buffers on the outputs of its
+register unit so that fewer go into the inputs of the filter, gradient, tap
+and error units. The tree of every unit is built out to about the border
+figure at WC where it would otherwise be faster (``tools/README.rst``). Each
+unit's settings also give the ideal latency of its core clock before the tree
+is built (``NC_CLOCK_INSERTION``). The flow's hold repair stops at a fifth of
+the unit's instances in each pass. ``nc_metric_settings`` and the
+equalizer's register, gradient, frequency and error units take a second pass
+after clock tree synthesis with no such cap (``syn/hold_repair.tcl``),
+because they need more hold buffers than that at their inputs or, in the
+register unit, at its outputs.
+
+The search's ports face only the error unit, whose layout times them through
+the search's timing models, so ``nc_eq_search`` keeps a border figure of its
+own, 410 ps, within its routed tree at BC. Hold is repaired last
+after global routing, against the tree as its estimate gives it. The routed
+tree of ``nc_eq_search`` comes out about 31 ps earlier at BC than that
+estimate, and its decision outputs leave straight from registers, so its hold
+is repaired with a 40 ps margin.
 
 A unit passes when every net is routed, the router reports no DRC violation
 during routing, the router's design rule check of the final layout (fill
@@ -345,7 +382,7 @@ earliest and latest clock arrival at the registers at each corner, the hold
 buffers on paths from input ports and to output ports, and the count of the
 final check, whose items go to ``reports/.../6_final_drc.rpt``.
 ``syn/pnr_report.py`` prints one row per unit with the results, a second
-table with the port clock insertion, the tree and the hold buffers at the
+table with the border figure, the tree and the hold buffers at the
 ports, and the rule and layer of every item of the final check. A missing
 report, section or figure, a line it cannot parse, or a count of items that
 differs from the check's own, fails the target, as does a unit that misses.

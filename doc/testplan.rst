@@ -387,6 +387,10 @@ Datapath
        ``test_eq_paths.test_output_saturation_y_alone``,
        ``test_eq_registers.test_counters_under_traffic``
      - ``c_output_saturated_x``, ``c_output_saturated_y``
+   * - every tap at -512-512j and every sample at -256-256j, where each
+       product is at its largest and every output clamps at +255
+     - ``test_eq_edges.test_product_corner``
+     - ``c_output_saturated_x``, ``c_output_saturated_y``
 
 Adaptation
 ~~~~~~~~~~
@@ -426,6 +430,11 @@ Adaptation
        ``test_eq_err.test_frequency_ramp``
      - ``c_freq_write_x``, ``c_freq_write_y``, ``c_freq_held``,
        ``c_freq_write_meets_update``
+   * - a commit that lowers ``FAVG`` from 15 to 4, and one that raises it
+       from 4 to 15, under traffic, with ``F`` read every other cycle
+     - ``test_eq_edges.test_mean_after_favg_drop``,
+       ``test_eq_edges.test_mean_after_favg_raise``
+     - none, each test checks that its averaging register reaches its case
    * - loss of signal entered and left on each polarization alone and on
        both, updates suspended and the taps kept
      - ``test_eq_paths.test_loss_of_signal_each_polarization``,
@@ -512,6 +521,9 @@ Reset
        ``test_eq_err.test_reset_mid_traffic``
      - ``c_reset_in_traffic``, ``c_apb_setup_after_reset``,
        ``c_beat_after_reset``
+   * - resets of one cycle in mid-traffic while most outputs clamp
+     - ``test_eq_edges.test_short_reset_under_clamping``
+     - ``c_reset_in_traffic``
    * - reset from the simulator's random start state
      - ``test_eq_reset.test_start_state``
      - none, the run is set apart by its random start state in ``runs.ini``

@@ -164,62 +164,68 @@ equivalent and 1 waived (`make mutants`).
 
 ### Layout, equivalence and gate level
 
-The 8-lane top is 2,088,534 cells after synthesis (`make gls`), far beyond
+The 8-lane top is 2,087,791 cells after synthesis (`make gls`), far beyond
 what the layout flow can place on the project's machines, so `make pnr` lays
 the block out unit by unit at 8 lanes on ASAP7 from `syn/config.mk` and
-`syn/nc_top.sdc`. The metric is laid out as its lane and its cell, which make
-up all of it. Every unit routes with no DRC violation, the design rule check
-of every final layout finds nothing, and every unit meets setup and hold at
-both corners at 480 MHz (`make pnr`, 3 cores, about 25 minutes in all). Slack
-is in ps, and cells include the clock tree, buffers and taps.
+`syn/nc_top.sdc`. The metric is laid out as its settings unit
+(`nc_metric_settings`), its lane and its cell, which make up all of it. Every
+unit routes with no DRC violation, the design rule check of every final layout
+finds nothing, and every unit meets setup and hold at both corners at 480 MHz
+(`make pnr`). Slack is in ps, and cells include the clock tree, buffers and
+taps.
 
 | unit | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | final check | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
-| nc_csr | 16,082 | 1,958.1 | 52.4% | +171.00 | +44.40 | +984.40 | +22.61 | 0 | 0 | 0 |
-| nc_polar | 12,530 | 1,596.0 | 47.7% | +373.54 | +51.53 | +1,020.25 | +17.94 | 0 | 0 | 0 |
-| nc_fot | 4,963 | 679.7 | 50.7% | +265.47 | +48.06 | +924.56 | +4.17 | 0 | 0 | 0 |
-| nc_metric_cell | 2,655 | 265.9 | 51.3% | +437.60 | +57.91 | +1,021.60 | +10.06 | 0 | 0 | 0 |
-| nc_metric_lane | 17,831 | 1,991.1 | 51.4% | +481.49 | +34.80 | +1,066.78 | +16.07 | 0 | 0 | 0 |
-| nc_window | 379,465 | 49,309.6 | 61.7% | +700.51 | +39.67 | +1,143.05 | +11.70 | 0 | 0 | 0 |
-| nc_unwrap | 1,826 | 212.7 | 21.1% | +1,144.70 | +49.80 | +1,326.23 | +6.53 | 0 | 0 | 0 |
-| nc_out (3 macros) | 38,236 | 4,877.7 | 51.8% | +552.88 | +60.37 | +1,191.15 | +24.38 | 0 | 0 | 0 |
+| nc_csr | 16,557 | 1,994.9 | 53.0% | +183.35 | +41.99 | +625.55 | +23.10 | 0 | 0 | 0 |
+| nc_polar | 12,891 | 1,622.3 | 48.4% | +189.87 | +25.25 | +620.47 | +15.98 | 0 | 0 | 0 |
+| nc_fot | 5,483 | 723.4 | 53.3% | +117.22 | +27.02 | +577.36 | +16.43 | 0 | 0 | 0 |
+| nc_metric_settings | 46,797 | 5,624.2 | 63.3% | +331.40 | +44.01 | +807.45 | +13.26 | 0 | 0 | 0 |
+| nc_metric_lane | 19,003 | 2,086.7 | 53.5% | +161.97 | +47.69 | +606.43 | +16.72 | 0 | 0 | 0 |
+| nc_metric_cell | 2,769 | 276.2 | 52.2% | +53.03 | +39.44 | +548.56 | +14.60 | 0 | 0 | 0 |
+| nc_window | 417,599 | 52,753.1 | 66.1% | +154.43 | +39.70 | +612.27 | +10.69 | 0 | 0 | 0 |
+| nc_unwrap | 1,696 | 201.8 | 20.0% | +648.83 | +22.58 | +835.75 | +16.34 | 0 | 0 | 0 |
+| nc_out (3 macros) | 40,396 | 5,081.7 | 53.9% | +110.97 | +62.37 | +594.75 | +35.16 | 0 | 0 | 0 |
 
-The ports are timed against a virtual clock whose insertion each unit's
-settings give, near its own clock tree (`doc/signoff.rst`). The table gives
-that figure, the tree's earliest and latest register at each corner, and the
-hold buffers on paths from the inputs and to the outputs (`make pnr`). With
-150 ps for every unit, the same flow had put 3,588 hold buffers at the
-outputs of `nc_csr`, 812 at the ports of `nc_polar`, 714 at the outputs of
-`nc_metric_lane` and 33,862 at the inputs of `nc_window`.
+Every border between two units is timed from both sides by the same two
+figures (`doc/signoff.rst`). The block's clock is taken to reach every unit's
+clock pin at once, a border signal may change from 70 ps after the edge on,
+and it has settled half a period after the edge. The unit that drives a
+border is held to these times at its outputs and the unit behind it assumes
+them at its inputs, with 20 ps of hold and 80 ps of setup to spare for the
+wires and the skew between the units. The table gives that border figure, the
+tree's earliest and latest register at each corner, and the hold buffers on
+paths from the inputs and to the outputs (`make pnr`).
 
-| unit | port clock (ps) | tree at WC (ps) | tree at BC (ps) | hold buffers | at inputs | at outputs |
+| unit | border figure (ps) | tree at WC (ps) | tree at BC (ps) | hold buffers | at inputs | at outputs |
 |---|---|---|---|---|---|---|
-| nc_csr | 70 | 150 to 176 | 79 to 92 | 174 | 173 | 0 |
-| nc_polar | 85 | 121 to 146 | 66 to 76 | 17 | 17 | 0 |
-| nc_fot | 97 | 78 to 100 | 49 to 65 | 0 | 0 | 0 |
-| nc_metric_cell | 78 | 72 to 83 | 38 to 42 | 0 | 0 | 0 |
-| nc_metric_lane | 70 | 131 to 157 | 70 to 82 | 163 | 163 | 0 |
-| nc_window | 150 | 341 to 400 | 191 to 235 | 33,862 | 33,311 | 0 |
-| nc_unwrap | 150 | 131 to 154 | 68 to 77 | 242 | 0 | 242 |
-| nc_out | 150 | 117 to 205 | 68 to 117 | 4,403 | 1,419 | 620 |
+| nc_csr | 70 | 142 to 167 | 78 to 89 | 389 | 349 | 7 |
+| nc_polar | 70 | 122 to 144 | 66 to 77 | 275 | 258 | 0 |
+| nc_fot | 70 | 79 to 100 | 48 to 62 | 406 | 406 | 0 |
+| nc_metric_settings | 70 | 180 to 216 | 101 to 117 | 15,068 | 14,822 | 0 |
+| nc_metric_lane | 70 | 140 to 167 | 75 to 86 | 1,169 | 1,162 | 0 |
+| nc_metric_cell | 70 | 62 to 74 | 34 to 39 | 23 | 23 | 0 |
+| nc_window | 70 | 339 to 391 | 194 to 228 | 70,789 | 66,827 | 0 |
+| nc_unwrap | 70 | 84 to 99 | 44 to 52 | 120 | 120 | 0 |
+| nc_out | 70 | 94 to 279 | 57 to 154 | 6,648 | 3,058 | 0 |
 
 `make equiv` proved the routed netlist of every unit equal to its RTL at
 8 lanes, with the macros of `nc_out` compared at their pins and no x of the
-RTL taken as a free value (4 minutes in all on 3 threads).
+RTL taken as a free value.
 
 | unit | cells | result | seconds |
 |---|---|---|---|
-| nc_csr | 15,402 | equal | 10 |
-| nc_polar | 11,886 | equal | 13 |
-| nc_fot | 4,625 | equal | 6 |
-| nc_metric_cell | 2,487 | equal | 4 |
-| nc_metric_lane | 17,139 | equal | 12 |
-| nc_window | 352,552 | equal | 125 |
-| nc_unwrap | 1,298 | equal | 2 |
-| nc_out | 36,796 | equal | 55 |
+| nc_csr | 15,874 | equal | 13 |
+| nc_polar | 12,247 | equal | 17 |
+| nc_fot | 5,142 | equal | 10 |
+| nc_metric_settings | 45,573 | equal | 30 |
+| nc_metric_lane | 18,308 | equal | 20 |
+| nc_metric_cell | 2,599 | equal | 7 |
+| nc_window | 409,743 | equal | 183 |
+| nc_unwrap | 1,403 | equal | 3 |
+| nc_out | 39,192 | equal | 109 |
 
 `make gls` ran the synthesized 8-lane top from X in the four-state simulator
-with the kit's cell models (4 minutes in all, 3.4 GB). Every control output
+with the kit's cell models (27 s and 3.4 GB for the simulation). Every control output
 was known in each of the 660 cycles after reset, all 105 registers read back
 to back from the first cycle after reset returned their reset values, and a
 16-QAM stream with gaps and one commit to pMAP came out bit-exact to the
@@ -241,11 +247,13 @@ and its own tests, and runs without Neath-CPR.
 
 The equalizer is complete and bit-exact to its model, and it is not yet
 released. It passes lint, elaboration, the tests, coverage, the formal proofs
-and the mutants in CI, and its full-size synthesis (`make synth`), its
-gate-level runs (`make gls`) and the chain into Neath-CPR pass.
-Every unit of its layout meets setup and hold at both corners (`make pnr`),
-and every routed unit is proved equal to its RTL (`make equiv`).
-The release waits for a run of CI within the hour on two cores, which has not been measured since coverage replays the recorded runs.
+and the mutants in CI, and its gate-level runs (`make gls`) and the chain into
+Neath-CPR pass. Its full-size synthesis (`make synth`) passed before the
+filter's products were widened. Every unit of its layout but the register and
+error units meets setup and hold at both corners (`make pnr`), and every
+routed unit is proved equal to its RTL (`make equiv`). The release waits for
+those two units to meet timing and for a run of CI within the hour on two
+cores.
 
 ```
  i_x_smp, i_y_smp, i_valid (256 samples per polarization and clock)
@@ -309,10 +317,10 @@ Neath-CPR's model and differential decoding.
 | RTL against the bit-exact model | every output and captured tap | bit-exact in all 66 top-level and 6 error-unit tests, 128 and 8 lanes | `make test` |
 | fixed-point penalty at a BER of 1e-2, 16-QAM, DD after CMA, DGD 0.5 symbol, dvTs 1e-4, random rotation | within 0.3 dB | +0.02 dB (17.14 against 17.12 dB) | `make eq-sweep` |
 | convergence from the centre spike, CMA then DD, 20 random rotations, default settings | converges and holds DD | 20 of 20, median 425 beats, worst 900 | `make eq-targets` |
-| DD under a rotation of 100 krad/s, 16-QAM | held | held, +0.21 dB; fastest rate held 200 krad/s | `make eq-targets` |
+| DD under a rotation of 100 krad/s, 16-QAM | held | held, +0.22 dB; fastest rate held 200 krad/s | `make eq-targets` |
 | re-convergence after 1 ms of zero input with valid high, leak shift 12 | re-converges in CMA | taps kept, open at once (0 beats) | `make eq-targets` |
 | 200 MHz offset, DD held in every format at the SNR of a BER of 1e-2 and 3 dB above, each format's settings | held | held in QPSK, 16-, 64- and 256-QAM | `make eq-targets` |
-| equalizer into Neath-CPR at 128 lanes, DP-16QAM, Es/N0 26 dB, DGD 0.5 symbol, dvTs 1e-4, 200 MHz, CMA from the centre spike then DD, Neath-CPR at its reset settings | both blocks bit-exact, decisions error-free after convergence | 1,000 beats of the equalizer and 999 per polarization of Neath-CPR bit-exact; equalizer open at beat 400, DD from beat 504, Neath-CPR's frequency within 10% at beats 844 and 863; 0 errors in 17,408 decoded symbols per polarization | `make test` |
+| equalizer into Neath-CPR at 128 lanes, DP-16QAM, Es/N0 26 dB, DGD 0.5 symbol, dvTs 1e-4, 200 MHz, CMA from the centre spike then DD, Neath-CPR at its reset settings | both blocks bit-exact, decisions error-free after convergence | 1,000 beats of the equalizer and 999 per polarization of Neath-CPR bit-exact; equalizer open at beat 400, DD from beat 504, Neath-CPR's frequency within 10% at beats 845 and 861; 0 errors in 17,664 decoded symbols per polarization | `make test` |
 
 With a 200 MHz offset, the share of wrong DD decisions is printed against a
 slicer given the true phase, with the rms phase error of the carrier search
@@ -322,11 +330,11 @@ step sizes for 256-QAM and is printed only.
 
 | format | settings | Es/N0 (dB) | wrong DD decisions | with the true phase | phase error (degrees) |
 |---|---|---|---|---|---|
-| QPSK | table | 7.3 / 10.3 | 2.9 / 0.3% | 2.1 / 0.2% | 7.3 / 4.3 |
-| 16-QAM | table | 13.9 / 16.9 | 10.1 / 1.2% | 5.8 / 0.7% | 8.0 / 3.0 |
-| 64-QAM | table | 19.7 / 22.7 | 28.9 / 8.1% | 16.4 / 3.5% | 11.9 / 6.3 |
-| 256-QAM | table | 25.4 / 28.4 | 46.0 / 25.3% | 28.4 / 10.1% | 13.9 / 10.6 |
-| 256-QAM | 16-QAM step sizes | 25.4 / 28.4 | 62.6 / 54.8% | 49.1 / 38.3% | 14.0 / 13.6 |
+| QPSK | table | 7.3 / 10.3 | 3.0 / 0.3% | 2.1 / 0.2% | 7.4 / 4.3 |
+| 16-QAM | table | 13.9 / 16.9 | 10.0 / 1.1% | 5.8 / 0.7% | 7.9 / 3.0 |
+| 64-QAM | table | 19.7 / 22.7 | 29.0 / 8.1% | 16.5 / 3.5% | 11.9 / 6.3 |
+| 256-QAM | table | 25.4 / 28.4 | 46.4 / 25.1% | 29.2 / 10.1% | 13.8 / 10.5 |
+| 256-QAM | 16-QAM step sizes | 25.4 / 28.4 | 62.1 / 54.5% | 48.6 / 38.4% | 14.1 / 13.9 |
 
 The word-length sweep (`make eq-sweep`) shortens one word at a time and then
 all together, with the shifts moved so that the loop gain stays the same. Only
@@ -365,57 +373,60 @@ by k-induction (`make formal`).
 
 `make pnr` lays the equalizer out beside Neath-CPR, unit by unit at 8 lanes
 from the same `syn/config.mk` and `syn/nc_top.sdc`, with its units read from
-`rtl/nc_eq_top.f`. The filter is laid out whole, because it is 390,152 cells
-at 8 lanes. The error unit, 980,338 cells at 8 lanes, is laid out in two
-levels (`doc/signoff.rst`). Its carrier search `nc_eq_search`, one instance
-per polarization and most of the unit, is laid out first as a unit of its
-own, and the rest of `nc_eq_err` places both routed searches as macros from
-their abstract and timing models. The frequency estimate `nc_eq_freq` is also
-laid out alone. Every unit routes with no DRC violation and the final design
-rule check finds nothing. Every unit meets setup and hold at both corners at
-480 MHz (`make pnr`). Slack is in ps, and the area of `nc_eq_err`
-includes its macros.
+`rtl/nc_eq_top.f`. The filter is laid out whole. The error unit is laid out in
+two levels (`doc/signoff.rst`). Its carrier search `nc_eq_search`, one
+instance per polarization and most of the unit, is laid out first as a unit
+of its own, and the rest of `nc_eq_err` places both routed searches as macros
+from their abstract and timing models. The frequency estimate `nc_eq_freq` is
+also laid out alone. Every unit routes with no DRC violation and the final
+design rule check finds nothing. Every unit but the register and error units meets setup and hold at both corners at 480 MHz (`make pnr`). `nc_eq_csr` misses hold at BC by 5.10 ps and `nc_eq_err` misses setup at WC by 127.94 ps, both listed among the known issues. Slack is in ps, and the area of
+`nc_eq_err` includes its macros.
 
 | unit | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | final check | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
-| nc_eq_csr | 24,949 | 2,577.4 | 28.1% | +646.70 | +48.06 | +995.93 | +12.32 | 0 | 0 | 0 |
-| nc_eq_taps | 166,401 | 17,175.1 | 52.1% | +88.94 | +41.31 | +814.16 | +15.78 | 0 | 0 | 0 |
-| nc_eq_grad (17 macros) | 622,318 | 80,616.3 | 50.2% | +161.16 | +30.88 | +1,023.92 | +14.58 | 0 | 0 | 0 |
-| nc_eq_fir | 458,917 | 57,412.6 | 49.3% | +280.78 | +43.76 | +958.79 | +12.04 | 0 | 0 | 0 |
-| nc_eq_search | 481,391 | 57,475.3 | 38.0% | +375.27 | +19.79 | +896.59 | +5.04 | 0 | 0 | 0 |
-| nc_eq_freq | 35,259 | 4,581.8 | 47.5% | +301.80 | +40.02 | +1,199.32 | +6.15 | 0 | 0 | 0 |
-| nc_eq_err (2 searches, 5 macros) | 173,288 | 331,362.0 | 88.2% | +88.78 | +26.72 | +769.89 | +11.74 | 0 | 0 | 0 |
+| nc_eq_csr | 49,302 | 4,532.3 | 49.4% | +13.30 | +59.13 | +185.20 | -5.10 | 0 | 0 | 0 |
+| nc_eq_taps | 193,447 | 19,517.1 | 57.0% | +68.53 | +60.36 | +576.44 | +16.61 | 0 | 0 | 0 |
+| nc_eq_grad (17 macros) | 613,340 | 81,604.0 | 51.0% | +136.68 | +27.53 | +528.18 | +15.27 | 0 | 0 | 0 |
+| nc_eq_fir | 475,918 | 58,856.6 | 49.9% | +159.75 | +40.33 | +523.06 | +14.73 | 0 | 0 | 0 |
+| nc_eq_search | 481,720 | 57,637.6 | 38.1% | +120.03 | +67.13 | +321.60 | +14.32 | 0 | 0 | 0 |
+| nc_eq_freq | 35,874 | 4,633.9 | 47.8% | +300.82 | +43.57 | +712.11 | +6.41 | 0 | 0 | 0 |
+| nc_eq_err (2 searches, 5 macros) | 182,291 | 332,280.0 | 88.4% | -127.94 | +31.50 | +479.13 | +11.79 | 0 | 0 | 0 |
 
-| unit | port clock (ps) | tree at WC (ps) | tree at BC (ps) | hold buffers | at inputs | at outputs |
+The borders are covered as in Neath-CPR, with a border figure of 250 ps, and
+the search, whose ports face only the error unit, keeps a figure of its own
+(`doc/signoff.rst`). The equalizer's banks settle after three tenths of the
+period, and the frequency estimate, error power and errors that the error unit
+hands on may take four fifths of it.
+
+| unit | border figure (ps) | tree at WC (ps) | tree at BC (ps) | hold buffers | at inputs | at outputs |
 |---|---|---|---|---|---|---|
-| nc_eq_csr | 140 | 174 to 205 | 94 to 111 | 114 | 114 | 7 |
-| nc_eq_taps | 200 | 290 to 338 | 164 to 191 | 6,959 | 6,956 | 0 |
-| nc_eq_grad | 320 | 370 to 624 | 214 to 361 | 12,993 | 12,129 | 0 |
-| nc_eq_fir | 150 | 382 to 443 | 215 to 266 | 17,494 | 17,404 | 4 |
-| nc_eq_search | 410 | 631 to 720 | 344 to 396 | 17,616 | 2,077 | 194 |
-| nc_eq_freq | 165 | 157 to 191 | 88 to 105 | 282 | 232 | 32 |
-| nc_eq_err | 400 | 140 to 862 | 91 to 475 | 12,748 | 10,651 | 0 |
+| nc_eq_csr | 250 | 222 to 267 | 122 to 142 | 24,730 | 867 | 23,796 |
+| nc_eq_taps | 250 | 271 to 319 | 156 to 188 | 29,433 | 11,970 | 16,335 |
+| nc_eq_grad | 250 | 293 to 590 | 173 to 344 | 18,212 | 16,929 | 0 |
+| nc_eq_fir | 250 | 434 to 504 | 241 to 286 | 17,693 | 17,667 | 0 |
+| nc_eq_search | 410 | 647 to 786 | 370 to 434 | 18,446 | 3,463 | 0 |
+| nc_eq_freq | 250 | 211 to 253 | 114 to 132 | 598 | 491 | 107 |
+| nc_eq_err | 250 | 141 to 880 | 89 to 490 | 19,207 | 16,029 | 0 |
 
 `make equiv` proved each of these routed netlists equal to its RTL at 8 lanes
 with no x of the RTL taken as a free value, with the searches and register
-files of `nc_eq_err` compared at their pins. The search's proof reached
-13.4 GB on eight threads (10.6 GB on one) and ran alone with a budget of
-19 GB (`make equiv-nc_eq_search EQUIV_MEM_GB=19`), where runs limited to 8
-and 9 GB ran out of memory.
+files of `nc_eq_err` compared at their pins. The search's proof ran with a
+budget of 19 GB (`make equiv-nc_eq_search EQUIV_MEM_GB=19`), where earlier
+runs limited to 8 and 9 GB ran out of memory.
 
 | unit | cells | result | seconds |
 |---|---|---|---|
-| nc_eq_csr | 23,707 | equal | 17 |
-| nc_eq_taps | 162,698 | equal | 146 |
-| nc_eq_grad | 607,563 | equal | 868 |
-| nc_eq_fir | 448,160 | equal | 1,700 |
-| nc_eq_search | 467,696 | equal | 496 |
-| nc_eq_freq | 33,986 | equal | 47 |
-| nc_eq_err | 164,579 | equal | 236 |
+| nc_eq_csr | 48,060 | equal | 12 |
+| nc_eq_taps | 189,673 | equal | 212 |
+| nc_eq_grad | 596,485 | equal | 849 |
+| nc_eq_fir | 465,093 | equal | 845 |
+| nc_eq_search | 468,025 | equal | 614 |
+| nc_eq_freq | 34,597 | equal | 48 |
+| nc_eq_err | 173,582 | equal | 169 |
 
-`make gls` synthesized the equalizer's 8-lane top (2,011,792 cells, 248,057
+`make gls` synthesized the equalizer's 8-lane top (2,012,272 cells, 249,453
 registers, 22 macros, the filter's lane kept as a module) and ran it from X
-in its own testbench with the kit's cell models (38 s, 3.9 GB). Every control
+in its own testbench with the kit's cell models (32 s, 3.9 GB). Every control
 output (`o_valid`, `o_pready`, `o_pslverr`) was known in each of the 1,119
 cycles after reset, all 264 registers read back to back from the first cycle
 after reset returned their reset values, a 16-QAM stream with gaps switched
@@ -558,20 +569,22 @@ accounting of the frame unit are proved by k-induction (`make formal`).
 | `.ci/run` has not been measured on two cores with the compensator, and the last two-core run took 3,720 s, 120 s above the hour asked for | Tests, coverage and mutants each take about three times as long on two cores as on eight. Coverage now replays the runs that `make test` recorded, which saved about 400 to 500 s of CPU time in coverage on three cores, and the eight-core run passed in 1,493 s with the compensator's tests. A two-core run takes about an hour, which did not fit after the compensator's build. Five Neath-CPR runs that `make test` runs only at 128 lanes are still run by cocotb inside coverage at 8 lanes, and 8-lane sections of them in `make test` would save that too. |
 | Coverage is measured at 8 lanes only | A 128-lane Verilator build of the top does not finish on a 24 GB machine. The lines and branches are the same at both sizes. |
 | The random-commit test counts slips far from a switch instead of failing on them | At 20 dB, epochs drawn with N = 3 and pMAP slip on their own (6 in 52 commits, also in the model with no commit). Slips within 159 symbols of a switch fail the test. |
-| OpenROAD's own design rule check, run on the final layouts as DEF, reports 503 items in seven units where the flow's check of the same layouts reports none | Corner spacing items on M2 and M3 (129) come from its reading of the corner rule as the larger axis gap, and the min-width items (3) are routing patches that overlap a wider wire end, so neither is a violation (`doc/signoff.rst`). Corner spacing items on M4 and M6 (6) and end-of-line, keep-out and spacing items on M1 to M4 (365, nearly all between shapes of one net) have not been explained, although the platform's KLayout deck flags none of the places of OpenROAD's items in `nc_fot`. `nc_window` was not checked this way, because the machine ran out of memory when the check had reached 11 GB. |
-| The platform's KLayout deck, run on `nc_fot` alone, flags 82 items of M4 and M5 tip-to-tip and parallel-run rules (M4.S.3, M4.S.5, M5.S.5) and items within the standard cells | The LEF that the router follows does not carry these rules, and the deck is not part of `make pnr` (29 minutes on one core for `nc_fot`). The items have not been analysed. |
-| `nc_window` keeps the 150 ps port clock and 33,311 input hold buffers, about 5% of its area (`make pnr`) | Its clock tree comes out at 360 to 417 ps at WC and 197 to 239 ps at BC, further apart than the port budgets allow for with one port clock figure. Two figures near its own tree were laid out and both missed hold at BC on the tag outputs: 270 ps by 9.9 ps (9,989 input hold buffers) and 320 ps by 36.7 ps (3,315). The flow's own option that makes the port clock follow the tree at each corner has not been tried. |
-| `nc_unwrap` keeps the 150 ps port clock and 242 output hold buffers (`make pnr`) | At 96 ps, about its own tree at WC, the outputs missed hold at BC by 1.7 ps, because the tree comes out at 43 to 51 ps there and the outputs leave straight from registers. A figure between the two has not been run. |
-| `nc_csr`, `nc_metric_lane` and `nc_polar` keep 173, 163 and 17 hold buffers at their inputs, and `nc_out` 2,039 at its ports (`make pnr`) | The figures of the first three lie below the trees that came out at WC, and figures nearer those trees have not been run. The tree of `nc_out` spans 117 to 205 ps at WC, so no figure suits both its early and late registers, and it keeps 150 ps. |
-| 256-QAM with a 200 MHz offset and the reset (16-QAM) step sizes gives 62.6 and 54.8% wrong DD decisions, against 46.0 and 25.3% with its own settings (`make eq-targets`, printed row) | The reset values suit 16-QAM, and software writes the row of the specification's settings table for another format. With an adaptation delay of 39 cycles this row lost DD at 25.4 dB; with the present 42 it holds on the same seed. |
-| The share of wrong DD decisions with a 200 MHz offset is well above that of a slicer given the true phase at 64- and 256-QAM (`make eq-targets`) | At the SNR of a BER of 1e-2, 28.9% against 16.4% at 64-QAM and 46.0% against 28.4% at 256-QAM, with an rms phase error of the carrier search of 11.9 and 13.9 degrees. Its window is at most 15 lanes over 30 search lanes, and the fourth-power frequency estimate was off by up to 75 MHz at 256-QAM. A wider search (a 4-bit `CAR_N` and 46 search lanes) would change the RTL and has not been made. Holding `F` in DD did not help 256-QAM. |
-| `nc_eq_err` carries 12,748 hold buffers, 10,651 at inputs (`make pnr`) | The clock tree of the unit is built out to the searches' own insertion, so its registers reach 862 ps at WC. A port clock near that tree would put the buffers on every output at BC. |
+| OpenROAD's own design rule check, run as DEF on the final layouts of an earlier round of `make pnr`, reported 503 items in seven units where the flow's check of the same layouts reported none, and it has not been run on the present layouts | Corner spacing items on M2 and M3 (129) come from its reading of the corner rule as the larger axis gap, and the min-width items (3) are routing patches that overlap a wider wire end, so neither is a violation (`doc/signoff.rst`). Corner spacing items on M4 and M6 (6) and end-of-line, keep-out and spacing items on M1 to M4 (365, nearly all between shapes of one net) have not been explained, although the platform's KLayout deck flags none of the places of OpenROAD's items in `nc_fot`. `nc_window` was not checked this way, because the machine ran out of memory when the check had reached 11 GB. |
+| The platform's KLayout deck, run on an earlier layout of `nc_fot` alone, flagged 82 items of M4 and M5 tip-to-tip and parallel-run rules (M4.S.3, M4.S.5, M5.S.5) and items within the standard cells | The LEF that the router follows does not carry these rules, and the deck is not part of `make pnr` (29 minutes on one core for `nc_fot`). The items have not been analysed. |
+| `nc_eq_csr` misses hold at BC by 5.10 ps on the bank output `o_banks[159]` (`make pnr`) | The bank outputs must not change before 260 ps at BC and must have settled by 585 ps at WC, while the unit's tree comes out at 122 to 142 ps at BC and 222 to 267 ps at WC, so their hold buffers leave 13.30 ps of setup slack at WC and the repair stops short. Hold repaired with 0, 20 and 40 ps in hand left -11.69, -4.72 and -5.10 ps, the first two on the APB read data before the banks had a settle time of their own, and 80 ps stopped the repair at its buffer cap. A later settle time for the banks, such as 0.35 of the period, would widen the window and has not been run. |
+| `nc_eq_err` misses setup at WC by 127.94 ps, from the bank input `i_banks[189]` through 51 hold buffers and the square of the grid step into `grid_sq_r` (`make pnr`) | The unit's tree is built out to the searches' own insertion and clocks its registers from 141 to 880 ps at WC, so a bank bit that may change from 250 ps on needs about 600 ps of hold delay into its late registers, and the hold repair put its buffers where they also lengthen the long paths of the square. Four layouts were made as the SDC gained its border kinds: -247.18 ps with every border at half the period, about -94 ps at global routing with the banks and the frequency at their own times (stopped there), -87.74 ps with the error power and errors as well, on the reset, and -127.94 ps once the reset kept a fifth of the period. A layout of the unit whose tree is not built out to the searches, so that the hold delay moves to the searches' inputs, has not been tried. |
+| Every border is covered on the assumption that the top brings the clock edge to the clock pin of every unit at the same time, with 20 ps of hold and 80 ps of setup for the wires and the skew between units | No top with the laid-out units placed in it has been built or timed. |
+| The units with deep clock trees carry many hold buffers at their inputs, `nc_window` 66,827 (16% of its cells), `nc_metric_settings` 14,822 and the equalizer's filter, gradient and error units 16,000 to 18,000 each, and the equalizer's register and tap units carry 23,796 and 16,335 at their outputs (`make pnr`) | One border figure serves both corners and every unit. An input into registers that the unit's tree clocks late at WC needs the whole difference as delay, and an output that leaves early at BC likewise. A top whose tree gave each unit its clock earlier by the unit's own insertion would remove most of them, and budgets would then be drawn from each unit's tree. |
+| Every unit but `nc_eq_err` was laid out before the reset had a budget of its own, and `nc_eq_fir`, `nc_eq_grad`, `nc_eq_freq` and `nc_eq_csr` also before the banks and the read-back values had their settle times (`make pnr`) | These ports then had to settle by half the period, so the checks of those units were stricter than the SDC's present figures on them and the same on every other port. The present SDC has not been run on them. |
+| `make synth` has not been run since the filter's products were widened by one bit, the frequency estimate's mean gained its common shift, the metric's settings became a module of their own and the port budgets of the SDC changed, so the three synthesis tables come from the former RTL and budgets | A call of all three blocks takes about half an hour of the machine, which the layouts of both blocks needed. The settings unit synthesizes to the same 8-lane netlist as before. The filter's products and pair sums are one bit wider, in a unit that met the clock at full size with 11 ps to spare, and the mean's shift adds eight levels of logic, about 430 ps by an estimate without wires, to a stage of the frequency estimate that took about 250 ps. |
+| `make eq-settings` has not been run since the frequency estimate takes its angle from the whole averaging register (`make eq-targets` has, and passes with the table's rows) | The settings sweep takes about half an hour on two processes. |
+| The next draw of mutants takes the lines of `rtl/nc_metric_settings.sv` as undrawn, although four rows of an earlier draw already stand on lines that moved there from `rtl/nc_metric.sv` | The draw script keeps drawn lines by file. The four rows were moved with their lines and are still killed (`make mutants`). |
+| 256-QAM with a 200 MHz offset and the reset (16-QAM) step sizes gives 62.1 and 54.5% wrong DD decisions, against 46.4 and 25.1% with its own settings (`make eq-targets`, printed row) | The reset values suit 16-QAM, and software writes the row of the specification's settings table for another format. With an adaptation delay of 39 cycles this row lost DD at 25.4 dB; with the present 42 it holds on the same seed. |
+| The share of wrong DD decisions with a 200 MHz offset is well above that of a slicer given the true phase at 64- and 256-QAM (`make eq-targets`) | At the SNR of a BER of 1e-2, 29.0% against 16.5% at 64-QAM and 46.4% against 29.2% at 256-QAM, with an rms phase error of the carrier search of 11.9 and 13.8 degrees. Its window is at most 15 lanes over 30 search lanes, and the fourth-power frequency estimate was off by up to 75 MHz at 256-QAM. A wider search (a 4-bit `CAR_N` and 46 search lanes) would change the RTL and has not been made. Holding `F` in DD did not help 256-QAM. |
 | The carrier search routes only on M2 to M5, and the power grid of `nc_eq_err` warns of 19 missing M4 to M5 vias at the edge of one register file | The search's abstract leaves M6 free for the error unit's power stripes. The missing vias were not checked further, and the router's and the final design rule checks report nothing. |
-| `nc_eq_fir` keeps the 150 ps port clock and 17,404 input hold buffers (`make pnr`) | Its tree comes out at 382 to 443 ps at WC and 215 to 266 ps at BC. A figure just below the registers behind its outputs at BC, as the tap, register and gradient units have, has not been run. |
-| `nc_eq_taps`, `nc_eq_grad` and `nc_eq_csr` keep 6,956, 12,129 and 114 input hold buffers (`make pnr`) | Each port clock lies just below the earliest output at BC, so that the outputs need no hold buffers there, and below the unit's tree at WC (290 to 338, 370 to 624 and 174 to 205 ps). A higher figure would move buffers onto the outputs at BC. For the gradient unit, figures between 320 and about 336 ps have not been run. |
 | The CORDIC keeps two fractional bits, and its angle error grows to about 30 counts below a magnitude of 40 | It matters only for the inner rings of 256-QAM, and the 256-QAM figures above include it. |
-| The 16-QAM row of the settings table holds `F` in DD at its value from the last CMA beat, which scatters at `FAVG` 8 (one output held 415 MHz at 13.9 dB with a 200 MHz offset) | DD holds there, with 10.1% wrong decisions against 5.8% with the true phase (`make eq-targets`). |
-| The 64-QAM row that `make eq-settings` chooses (`CAR_N` 5, `FAVG` 10) gives 28.9 / 8.1% wrong DD decisions at 19.7 / 22.7 dB (`make eq-targets`), against 27.4 / 7.0% with the row it chose at an adaptation delay of 39 cycles (`CAR_N` 7, `FAVG` 12) | The sweep judges rows on seeds and SNR points of its own, where the two rows are within its 3% rule of each other (23.1% against 22.9% wrong decisions), and DD holds with either. |
+| The 16-QAM row of the settings table holds `F` in DD at its value from the last CMA beat, which scatters at `FAVG` 8 (one output held 413 MHz at 13.9 dB with a 200 MHz offset) | DD holds there, with 10.0% wrong decisions against 5.8% with the true phase (`make eq-targets`). |
+| The 64-QAM row that `make eq-settings` chooses (`CAR_N` 5, `FAVG` 10) gives 29.0 / 8.1% wrong DD decisions at 19.7 / 22.7 dB (`make eq-targets`), against 27.4 / 7.0% with the row it chose at an adaptation delay of 39 cycles (`CAR_N` 7, `FAVG` 12) | The sweep judges rows on seeds and SNR points of its own, where the two rows are within its 3% rule of each other (23.1% against 22.9% wrong decisions), and DD holds with either. |
 | In the chain of the equalizer and Neath-CPR, Neath-CPR's frequency tracker runs on the unconverged equalizer output during CMA and pulls in only about 450 beats after the equalizer opens (`make test`) | Neath-CPR stays at its reset settings in that test. Its frequency drifts to about -1.0 to -1.25 times the offset during CMA and overshoots before it settles, where a clean input pulls in within 296 to 339 beats. Holding the tracker until the equalizer opens would avoid it. In one channel of the model at 8 lanes the tracker locked falsely at about -6.6 times the offset for 2,600 beats, and no 8-lane chain run is in the suite. |
 | The chain test drives the equalizer at an input level of 40 rather than the nominal 48 | At 48 about 0.4% of input samples clip at 9 bits, which leaves about one decision error per 50 beats per polarization in the model at any SNR. |
 | `nc_eq_taps` meets the clock at full size with 0 ps to spare (`make synth`) | Its worst path runs from the bank select into the step-size registers. |
