@@ -96,19 +96,13 @@ output that differs from the recorded one (`tools/README.rst`). Lint runs
 beside the other targets from the start, and the formal proofs beside
 coverage. Coverage replays the runs that `make test` recorded instead of
 running cocotb again. On a clean clone with an empty HOME, `.ci/run` passed in
-1,493 s on eight cores (elab 28 s, test 799 with 346 tests passed, coverage
-338, mutants 325, and beside them lint 585 and formal 358), including the
-installation of the Python packages. Before the compensator and the replay in
-coverage the same run took 1,202 s (test 490, coverage 420, mutants 279, lint
-243, formal 341). The compensator's share is most of the growth: its 61 top-
-level and transform runs and 32 model tests in `make test`, its coverage run
-beside the other blocks', its table of mutants (104 s beside the others), its
-two proofs (42 and 10 s) and the lint of its 128-lane top, about 300 s of one
-core. No run on two cores was made with the present tree, and the last one,
-before the compensator, took 3,720 s. `make synth`, `make pnr`, `make equiv`
-and `make gls` run outside CI. The tools behind these targets, their versions
-and the simulator modes are described in `tools/README.rst`, and the sign-off
-checks in `doc/signoff.rst`.
+1,026 s on eight cores (elab 12 s, test 425 with 358 tests passed, coverage
+300, mutants 287, and beside them lint 279 and formal 314), including the
+installation of the Python packages. No run on two cores was made with the
+present tree, and the last one, before the compensator, took 3,720 s. `make
+synth`, `make pnr`, `make equiv` and `make gls` run outside CI. The tools
+behind these targets, their versions and the simulator modes are described in
+`tools/README.rst`, and the sign-off checks in `doc/signoff.rst`.
 
 ## Measured results
 
@@ -379,7 +373,10 @@ instance per polarization and most of the unit, is laid out first as a unit
 of its own, and the rest of `nc_eq_err` places both routed searches as macros
 from their abstract and timing models. The frequency estimate `nc_eq_freq` is
 also laid out alone. Every unit routes with no DRC violation and the final
-design rule check finds nothing. Every unit but the register and error units meets setup and hold at both corners at 480 MHz (`make pnr`). `nc_eq_csr` misses hold at BC by 5.10 ps and `nc_eq_err` misses setup at WC by 127.94 ps, both listed among the known issues. Slack is in ps, and the area of
+design rule check finds nothing. Every unit but the register and error units
+meets setup and hold at both corners at 480 MHz (`make pnr`). `nc_eq_csr`
+misses hold at BC by 5.10 ps and `nc_eq_err` misses setup at WC by 127.94 ps,
+both listed among the known issues. Slack is in ps, and the area of
 `nc_eq_err` includes its macros.
 
 | unit | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | final check | unrouted |
