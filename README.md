@@ -98,8 +98,9 @@ coverage. Coverage replays the runs that `make test` recorded instead of
 running cocotb again. On a clean clone with an empty HOME, `.ci/run` passed in
 1,026 s on eight cores (elab 12 s, test 425 with 358 tests passed, coverage
 300, mutants 287, and beside them lint 279 and formal 314), including the
-installation of the Python packages. No run on two cores was made with the
-present tree, and the last one, before the compensator, took 3,720 s. `make
+installation of the Python packages. Held to two cores by `taskset`, the
+same run passed in 3,224 s (elab 26 s, test 1,368, coverage 995, mutants 832,
+and beside them lint 505 and formal 767). `make
 synth`, `make pnr`, `make equiv` and `make gls` run outside CI. The tools
 behind these targets, their versions and the simulator modes are described in
 `tools/README.rst`, and the sign-off checks in `doc/signoff.rst`.
@@ -245,9 +246,9 @@ and the mutants in CI, and its gate-level runs (`make gls`) and the chain into
 Neath-CPR pass. Its full-size synthesis (`make synth`) passed before the
 filter's products were widened. Every unit of its layout but the register and
 error units meets setup and hold at both corners (`make pnr`), and every
-routed unit is proved equal to its RTL (`make equiv`). The release waits for
-those two units to meet timing and for a run of CI within the hour on two
-cores.
+routed unit is proved equal to its RTL (`make equiv`). `.ci/run` passes
+within the hour on two cores. The release waits for those two units to meet
+timing.
 
 ```
  i_x_smp, i_y_smp, i_valid (256 samples per polarization and clock)
@@ -563,7 +564,6 @@ accounting of the frame unit are proved by k-induction (`make formal`).
 | The metric is 10.96 million cells per polarization (`make synth`), above the aim of half its former 19.3 million (9.7 million) | Two sizings were synthesized: the root form at the first word lengths (8-bit table root, 2 fractional bits of `a`) gave 13.0 million, and the swept word lengths gave 10.85 million with one fractional bit of `a` and 10.96 million with the integer `a` that is built. A coarser angle distance on top of them measured +0.24 dB for 256-QAM in pMAP, above its former +0.23 dB, and a 10-bit metric, which would change the reset bank, was only screened at 5x10^4 symbols. The cells are 82% of the metric. |
 | The block is 28.3 million cells, above the planned 5 to 15 million | The metric array is 21.9 million of it. |
 | 256-QAM misses 0.3 dB against the floating-point BPS in the Euclidean metric (+0.35 dB, pMAP +0.23 dB) | Five candidate rings are kept for area. Seven would give -0.01 dB (Euclidean) and +0.10 dB (pMAP). The requirement's 0.3 dB applies to 16- and 64-QAM, which hold it. |
-| `.ci/run` has not been measured on two cores with the compensator, and the last two-core run took 3,720 s, 120 s above the hour asked for | Tests, coverage and mutants each take about three times as long on two cores as on eight. Coverage now replays the runs that `make test` recorded, which saved about 400 to 500 s of CPU time in coverage on three cores, and the eight-core run passed in 1,493 s with the compensator's tests. A two-core run takes about an hour, which did not fit after the compensator's build. Five Neath-CPR runs that `make test` runs only at 128 lanes are still run by cocotb inside coverage at 8 lanes, and 8-lane sections of them in `make test` would save that too. |
 | Coverage is measured at 8 lanes only | A 128-lane Verilator build of the top does not finish on a 24 GB machine. The lines and branches are the same at both sizes. |
 | The random-commit test counts slips far from a switch instead of failing on them | At 20 dB, epochs drawn with N = 3 and pMAP slip on their own (6 in 52 commits, also in the model with no commit). Slips within 159 symbols of a switch fail the test. |
 | OpenROAD's own design rule check, run as DEF on the final layouts of an earlier round of `make pnr`, reported 503 items in seven units where the flow's check of the same layouts reported none, and it has not been run on the present layouts | Corner spacing items on M2 and M3 (129) come from its reading of the corner rule as the larger axis gap, and the min-width items (3) are routing patches that overlap a wider wire end, so neither is a violation (`doc/signoff.rst`). Corner spacing items on M4 and M6 (6) and end-of-line, keep-out and spacing items on M1 to M4 (365, nearly all between shapes of one net) have not been explained, although the platform's KLayout deck flags none of the places of OpenROAD's items in `nc_fot`. `nc_window` was not checked this way, because the machine ran out of memory when the check had reached 11 GB. |
