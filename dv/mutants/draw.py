@@ -402,6 +402,12 @@ def main():
                 text = git("show", f"{match.group(1)}:{path}")
                 drawn.setdefault(path, set()).update(" ".join(code.split()) for code in text.splitlines())
 
+    # lines that a split moved into another file keep their draw there
+    for line in comments:
+        match = re.match(r"#\s*lines of (\S+) moved to (\S+) at \w+", line)
+        if match:
+            drawn.setdefault(match.group(2), set()).update(drawn.get(match.group(1), ()))
+
     committed = [p for p in git("ls-tree", "-r", "--name-only", args.rev, "rtl/").split()
                  if block["files"].fullmatch(p)]
     committed_text = {p: git("show", f"{args.rev}:{p}") for p in committed}

@@ -575,7 +575,6 @@ accounting of the frame unit are proved by k-induction (`make formal`).
 | Every unit but `nc_eq_err` was laid out before the reset had a budget of its own, and `nc_eq_fir`, `nc_eq_grad`, `nc_eq_freq` and `nc_eq_csr` also before the banks and the read-back values had their settle times (`make pnr`) | These ports then had to settle by half the period, so the checks of those units were stricter than the SDC's present figures on them and the same on every other port. The present SDC has not been run on them. |
 | `make synth` has not been run since the filter's products were widened by one bit, the frequency estimate's mean gained its common shift, the metric's settings became a module of their own and the port budgets of the SDC changed, so the three synthesis tables come from the former RTL and budgets | A call of all three blocks takes about half an hour of the machine, which the layouts of both blocks needed. The settings unit synthesizes to the same 8-lane netlist as before. The filter's products and pair sums are one bit wider, in a unit that met the clock at full size with 11 ps to spare, and the mean's shift adds eight levels of logic, about 430 ps by an estimate without wires, to a stage of the frequency estimate that took about 250 ps. |
 | `make eq-settings` has not been run since the frequency estimate takes its angle from the whole averaging register (`make eq-targets` has, and passes with the table's rows) | The settings sweep takes about half an hour on two processes. |
-| The next draw of mutants takes the lines of `rtl/nc_metric_settings.sv` as undrawn, although four rows of an earlier draw already stand on lines that moved there from `rtl/nc_metric.sv` | The draw script keeps drawn lines by file. The four rows were moved with their lines and are still killed (`make mutants`). |
 | 256-QAM with a 200 MHz offset and the reset (16-QAM) step sizes gives 62.1 and 54.5% wrong DD decisions, against 46.4 and 25.1% with its own settings (`make eq-targets`, printed row) | The reset values suit 16-QAM, and software writes the row of the specification's settings table for another format. With an adaptation delay of 39 cycles this row lost DD at 25.4 dB; with the present 42 it holds on the same seed. |
 | The share of wrong DD decisions with a 200 MHz offset is well above that of a slicer given the true phase at 64- and 256-QAM (`make eq-targets`) | At the SNR of a BER of 1e-2, 29.0% against 16.5% at 64-QAM and 46.4% against 29.2% at 256-QAM, with an rms phase error of the carrier search of 11.9 and 13.8 degrees. Its window is at most 15 lanes over 30 search lanes, and the fourth-power frequency estimate was off by up to 75 MHz at 256-QAM. A wider search (a 4-bit `CAR_N` and 46 search lanes) would change the RTL and has not been made. Holding `F` in DD did not help 256-QAM. |
 | The carrier search routes only on M2 to M5, and the power grid of `nc_eq_err` warns of 19 missing M4 to M5 vias at the edge of one register file | The search's abstract leaves M6 free for the error unit's power stripes. The missing vias were not checked further, and the router's and the final design rule checks report nothing. |
