@@ -549,6 +549,7 @@ class EqTwin:
         self._los_updates = deque()
         self._pending_cmd = None
         self._pending_freq = []
+        self._freq_in_cycle = list(self.freq)
         self._write_now = None
         self._during = self._capture()
 
@@ -742,13 +743,14 @@ class EqTwin:
         while self._flag_events and self._flag_events[0][0] <= now + 1:
             flags |= self._flag_events.popleft()[1]
 
-        # frequency estimate: a register write wins over an update
-        before = list(self.freq)
+        # frequency estimate: a register write wins over an update, and a byte
+        # that it leaves unwritten keeps F of its access cycle
+        self._freq_in_cycle = list(self.freq)
         while self._freq_updates and self._freq_updates[0][0] <= now:
             _, values = self._freq_updates.popleft()
             self.freq = list(values)
-        for pol, data, mask in self._pending_freq:
-            merged = (before[pol] & 0xFFFF & ~mask) | (data & mask)
+        for pol, data, mask, kept in self._pending_freq:
+            merged = (kept & 0xFFFF & ~mask) | (data & mask)
             self.freq[pol] = signed(merged, cfg.freq_w)
         self._pending_freq = []
 
@@ -909,4 +911,5 @@ class EqTwin:
         elif addr in (regs.FREQ_X, regs.FREQ_Y):
             if apb.strb & 3:
                 pol = (addr - regs.FREQ_X) // 4
-                self._pending_freq.append((pol, data & 0xFFFF, mask & 0xFFFF))
+                self._pending_freq.append((pol, data & 0xFFFF, mask & 0xFFFF,
+                                           self._freq_in_cycle[pol]))
