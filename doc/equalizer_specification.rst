@@ -365,10 +365,10 @@ field              QPSK    16-QAM  64-QAM  256-QAM
 ``ERRSH_CMA``      12      12      12      12
 ``ERRSH_RDE``      12      12      12      12
 ``ERRSH_DD``       0       0       0       0
-``CAR_N``          7       7       5       5
-``FAVG``           12      8       10      10
+``CAR_N``          7       7       7       5
+``FAVG``           8       8       12      10
 ``ZSH``            5       5       5       5
-``FHOLD`` in DD    0       1       0       0
+``FHOLD`` in DD    0       1       0       1
 =================  ======  ======  ======  =======
 
 The rows hold for an input at which the centre spike shows a grid step of 96,

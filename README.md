@@ -325,10 +325,10 @@ step sizes for 256-QAM and is printed only.
 
 | format | settings | Es/N0 (dB) | wrong DD decisions | with the true phase | phase error (degrees) |
 |---|---|---|---|---|---|
-| QPSK | table | 7.3 / 10.3 | 3.0 / 0.3% | 2.1 / 0.2% | 7.4 / 4.3 |
+| QPSK | table | 7.3 / 10.3 | 2.9 / 0.3% | 2.1 / 0.2% | 7.5 / 4.3 |
 | 16-QAM | table | 13.9 / 16.9 | 10.0 / 1.1% | 5.8 / 0.7% | 7.9 / 3.0 |
-| 64-QAM | table | 19.7 / 22.7 | 29.0 / 8.1% | 16.5 / 3.5% | 11.9 / 6.3 |
-| 256-QAM | table | 25.4 / 28.4 | 46.4 / 25.1% | 29.2 / 10.1% | 13.8 / 10.5 |
+| 64-QAM | table | 19.7 / 22.7 | 27.3 / 7.0% | 16.3 / 3.4% | 9.5 / 4.1 |
+| 256-QAM | table | 25.4 / 28.4 | 46.8 / 23.7% | 29.0 / 9.9% | 13.9 / 10.1 |
 | 256-QAM | 16-QAM step sizes | 25.4 / 28.4 | 62.1 / 54.5% | 48.6 / 38.4% | 14.1 / 13.9 |
 
 The word-length sweep (`make eq-sweep`) shortens one word at a time and then
@@ -574,13 +574,11 @@ accounting of the frame unit are proved by k-induction (`make formal`).
 | The units with deep clock trees carry many hold buffers at their inputs, `nc_window` 66,827 (16% of its cells), `nc_metric_settings` 14,822 and the equalizer's filter, gradient and error units 16,000 to 18,000 each, and the equalizer's register and tap units carry 23,796 and 16,335 at their outputs (`make pnr`) | One border figure serves both corners and every unit. An input into registers that the unit's tree clocks late at WC needs the whole difference as delay, and an output that leaves early at BC likewise. A top whose tree gave each unit its clock earlier by the unit's own insertion would remove most of them, and budgets would then be drawn from each unit's tree. |
 | Every unit but `nc_eq_err` was laid out before the reset had a budget of its own, and `nc_eq_fir`, `nc_eq_grad`, `nc_eq_freq` and `nc_eq_csr` also before the banks and the read-back values had their settle times (`make pnr`) | These ports then had to settle by half the period, so the checks of those units were stricter than the SDC's present figures on them and the same on every other port. The present SDC has not been run on them. |
 | `make synth` has not been run since the filter's products were widened by one bit, the frequency estimate's mean gained its common shift, the metric's settings became a module of their own and the port budgets of the SDC changed, so the three synthesis tables come from the former RTL and budgets | A call of all three blocks takes about half an hour of the machine, which the layouts of both blocks needed. The settings unit synthesizes to the same 8-lane netlist as before. The filter's products and pair sums are one bit wider, in a unit that met the clock at full size with 11 ps to spare, and the mean's shift adds eight levels of logic, about 430 ps by an estimate without wires, to a stage of the frequency estimate that took about 250 ps. |
-| `make eq-settings` has not been run since the frequency estimate takes its angle from the whole averaging register (`make eq-targets` has, and passes with the table's rows) | The settings sweep takes about half an hour on two processes. |
-| 256-QAM with a 200 MHz offset and the reset (16-QAM) step sizes gives 62.1 and 54.5% wrong DD decisions, against 46.4 and 25.1% with its own settings (`make eq-targets`, printed row) | The reset values suit 16-QAM, and software writes the row of the specification's settings table for another format. With an adaptation delay of 39 cycles this row lost DD at 25.4 dB; with the present 42 it holds on the same seed. |
-| The share of wrong DD decisions with a 200 MHz offset is well above that of a slicer given the true phase at 64- and 256-QAM (`make eq-targets`) | At the SNR of a BER of 1e-2, 29.0% against 16.5% at 64-QAM and 46.4% against 29.2% at 256-QAM, with an rms phase error of the carrier search of 11.9 and 13.8 degrees. Its window is at most 15 lanes over 30 search lanes, and the fourth-power frequency estimate was off by up to 75 MHz at 256-QAM. A wider search (a 4-bit `CAR_N` and 46 search lanes) would change the RTL and has not been made. Holding `F` in DD did not help 256-QAM. |
+| 256-QAM with a 200 MHz offset and the reset (16-QAM) step sizes gives 62.1 and 54.5% wrong DD decisions, against 46.8 and 23.7% with its own settings (`make eq-targets`, printed row) | The reset values suit 16-QAM, and software writes the row of the specification's settings table for another format. With an adaptation delay of 39 cycles this row lost DD at 25.4 dB; with the present 42 it holds on the same seed. |
+| The share of wrong DD decisions with a 200 MHz offset is well above that of a slicer given the true phase at 64- and 256-QAM (`make eq-targets`) | At the SNR of a BER of 1e-2, 27.3% against 16.3% at 64-QAM and 46.8% against 29.0% at 256-QAM, with an rms phase error of the carrier search of 9.5 and 13.9 degrees. Its window is at most 15 lanes over 30 search lanes, and the fourth-power frequency estimate was off by up to 75 MHz at 256-QAM. A wider search (a 4-bit `CAR_N` and 46 search lanes) would change the RTL and has not been made. Holding `F` in DD did not help 256-QAM. |
 | The carrier search routes only on M2 to M5, and the power grid of `nc_eq_err` warns of 19 missing M4 to M5 vias at the edge of one register file | The search's abstract leaves M6 free for the error unit's power stripes. The missing vias were not checked further, and the router's and the final design rule checks report nothing. |
 | The CORDIC keeps two fractional bits, and its angle error grows to about 30 counts below a magnitude of 40 | It matters only for the inner rings of 256-QAM, and the 256-QAM figures above include it. |
 | The 16-QAM row of the settings table holds `F` in DD at its value from the last CMA beat, which scatters at `FAVG` 8 (one output held 413 MHz at 13.9 dB with a 200 MHz offset) | DD holds there, with 10.0% wrong decisions against 5.8% with the true phase (`make eq-targets`). |
-| The 64-QAM row that `make eq-settings` chooses (`CAR_N` 5, `FAVG` 10) gives 29.0 / 8.1% wrong DD decisions at 19.7 / 22.7 dB (`make eq-targets`), against 27.4 / 7.0% with the row it chose at an adaptation delay of 39 cycles (`CAR_N` 7, `FAVG` 12) | The sweep judges rows on seeds and SNR points of its own, where the two rows are within its 3% rule of each other (23.1% against 22.9% wrong decisions), and DD holds with either. |
 | In the chain of the equalizer and Neath-CPR, Neath-CPR's frequency tracker runs on the unconverged equalizer output during CMA and pulls in only about 450 beats after the equalizer opens (`make test`) | Neath-CPR stays at its reset settings in that test. Its frequency drifts to about -1.0 to -1.25 times the offset during CMA and overshoots before it settles, where a clean input pulls in within 296 to 339 beats. Holding the tracker until the equalizer opens would avoid it. In one channel of the model at 8 lanes the tracker locked falsely at about -6.6 times the offset for 2,600 beats, and no 8-lane chain run is in the suite. |
 | The chain test drives the equalizer at an input level of 40 rather than the nominal 48 | At 48 about 0.4% of input samples clip at 9 bits, which leaves about one decision error per 50 beats per polarization in the model at any SNR. |
 | `nc_eq_taps` meets the clock at full size with 0 ps to spare (`make synth`) | Its worst path runs from the bank select into the step-size registers. |
