@@ -49,14 +49,16 @@ set_output_delay -clock io_clk -min 0 $output_ports
 
 # Two kinds of border settle earlier or later than half a period, with the
 # same figure on both sides. The banks of a register unit (o_banks, i_banks)
-# leave straight from its registers and have settled after three tenths of the
-# period, which leaves their hold buffers room at WC. The frequency estimate
-# and error power that it reads back (o_freq, o_epm) and the errors of the
-# adaptation lanes (o_err_*) reach registers through at most a read
-# multiplexer on the receiving side, and may take four fifths, because the
-# error unit forms them in registers that its tree clocks late.
-set bank_inputs [get_ports -quiet -regexp {i_banks(\[.*)?}]
-set bank_outputs [get_ports -quiet -regexp {o_banks(\[.*)?}]
+# and the frames and bins that the compensator's units hand on (o_data,
+# o_bins, o_x_frame, o_y_frame) leave straight from registers and have settled
+# after three tenths of the period. This leaves the banks' hold buffers room at
+# WC and the first butterflies of a transform most of the cycle. The frequency
+# estimate and error power that the register unit reads back (o_freq, o_epm)
+# and the errors of the adaptation lanes (o_err_*) reach registers through at
+# most a read multiplexer on the receiving side, and may take four fifths,
+# because the error unit forms them in registers that its tree clocks late.
+set bank_inputs [get_ports -quiet -regexp {i_(banks|data|bins)(\[.*)?}]
+set bank_outputs [get_ports -quiet -regexp {o_(banks|data|bins|[xy]_frame)(\[.*)?}]
 set readback_inputs [get_ports -quiet -regexp {i_(freq|epm|err_[xy]_[iq])(\[.*)?}]
 set readback_outputs [get_ports -quiet -regexp {o_(freq|epm|err_[xy]_[iq])(\[.*)?}]
 foreach {ports settle} [list $bank_inputs 0.3 $readback_inputs 0.8] {
