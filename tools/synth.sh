@@ -28,7 +28,8 @@ fi
 # flags before the sources, so that a file list cannot override them
 status=0
 gatesyn --top "$unit" "${lib_args[@]}" --sdc "$SYNTH_SDC" \
-  --same-polarity --reset i_rst_n --threads "${SYNTH_THREADS:-2}" "${keep_args[@]}" "${stage_args[@]}" \
+  --same-polarity --reset i_rst_n --threads "${SYNTH_THREADS:-2}" --effort "${SYNTH_EFFORT:-2}" \
+  "${keep_args[@]}" "${stage_args[@]}" \
   -D NC_LANES="$lanes" -D NC_ASAP7_MACROS \
   -o "$out/$unit.v" --stat "$out/$unit.stat.txt" \
   "$@" >"$out/$unit.log" 2>&1 || status=$?
