@@ -28,6 +28,11 @@ SYNTH_THREADS ?= $(JOBS)
 SYNTH_KEEP_nc_metric = nc_metric_lane nc_metric_cell
 SYNTH_BORDER_LANES ?= 16
 
+# Synthesis misses the clock by under 1% in these two units at its default
+# effort, so their full-size builds take the next effort level.
+SYNTH_EFFORT_nc_metric = 3
+SYNTH_EFFORT_nc_eq_grad = 3
+
 # The equalizer's units are read from its own file list. Its filter is over six
 # million cells flat at 128 lanes, so its lanes are kept in the same way.
 EQ_SYNTH_UNITS ?= nc_eq_fir nc_eq_taps nc_eq_csr nc_eq_err nc_eq_grad
@@ -188,7 +193,8 @@ synth:
 	@echo "unit lanes cells registers macros slack_ps borders worst_from worst_to" > $(BUILD)/synth/summary.txt
 	@failed=0; \
 	$(foreach unit,$(SYNTH_ALL_UNITS), \
-	  SYNTH_KEEP="$(SYNTH_KEEP_$(unit))" $(SYNTH_UNIT) $(unit) $(SYNTH_LANES) $(BUILD)/synth/$(unit) \
+	  SYNTH_KEEP="$(SYNTH_KEEP_$(unit))" SYNTH_EFFORT="$(SYNTH_EFFORT_$(unit))" \
+	    $(SYNTH_UNIT) $(unit) $(SYNTH_LANES) $(BUILD)/synth/$(unit) \
 	    $(call synth_words,$(unit)) >> $(BUILD)/synth/summary.txt || failed=$$((failed + 1)); \
 	  tail -1 $(BUILD)/synth/summary.txt;) \
 	$(foreach unit,$(SYNTH_BORDER_UNITS), \
