@@ -120,6 +120,13 @@ Corner cases
    * - ties between test phases, decided for the lowest index
      - ``test_top_corner.test_zero_saturated_ties``, ``test_window.test_ties``
      - ``c_phase_tie``
+   * - the arithmetic corners that the ports can reach: derotation at
+       -256 times -2048, every slicer edge, slopes and breakpoints at their
+       limits, window sums at N = 15, runs of slips in one direction, the
+       tracker at its largest error and the wrap of ``F``, and every input
+       symbol through the polar conversion
+     - ``test_top_extremes`` (every test)
+     - none, each test checks that its stimulus reaches its corner
 
 Commits and epochs
 ------------------
@@ -391,6 +398,14 @@ Datapath
        product is at its largest and every output clamps at +255
      - ``test_eq_edges.test_product_corner``
      - ``c_output_saturated_x``, ``c_output_saturated_y``
+   * - the arithmetic corners that the ports can reach: the gradient of
+       errors and samples at their most negative, tap accumulators on both
+       clamps, leak and step rounding, the error terms of every mode at the
+       edges of the grid, the error power and input power at their largest,
+       the frequency estimate's fourth power and the edges of its word, ties
+       of the carrier search, and the output rounding next to its clamps
+     - ``test_eq_extremes`` (every test)
+     - none, each test checks that its stimulus reaches its corner
 
 Adaptation
 ~~~~~~~~~~
