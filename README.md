@@ -127,7 +127,9 @@ at a BER of 10^-2 with 2x10^5 symbols per point, N = 5 and B = 32.
 Full-size synthesis at the slow ASAP7 corner and 480 MHz runs unit by unit,
 because the whole top does not fit the machine (`make synth`). One call
 synthesizes the units of all three blocks, and the tables of the three blocks
-come from one such run (28 minutes on 3 threads). Slack is the
+come from one such run (17 minutes on 3 threads). The metric is built at
+the synthesis tool's next effort level, where the default left it 2 ps short
+(`tools/README.rst`). Slack is the
 synthesis tool's layout estimate. The metric's cell module is built once at
 128 lanes, and the paths across the borders of its lane and cell modules are
 timed in a second build at 16 lanes. Every net that enters a lane comes from a
@@ -137,17 +139,17 @@ the 128-lane block.
 
 | unit | instances | cells | registers | macros | slack (ps) |
 |---|---|---|---|---|---|
-| nc_csr | 1 | 12,365 | 3,597 | 0 | +19 |
-| nc_polar | 2 | 173,535 | 31,053 | 0 | +8 |
-| nc_fot | 2 | 20,114 | 6,391 | 0 | 0 |
-| nc_metric | 2 | 10,962,686 | 1,054,788 | 0 | +7 |
-| nc_metric, 16 lanes (border paths) | - | 1,388,062 | 136,038 | 0 | +11 |
-| nc_window | 2 | 2,560,330 | 570,576 | 0 | +4 |
-| nc_unwrap | 2 | 16,883 | 4,566 | 0 | +249 |
-| nc_out | 2 | 415,830 | 51,154 | 36 | +79 |
-| block (without the top's port registers) | | 28,311,121 | 3,440,653 | 72 | |
+| nc_csr | 1 | 12,157 | 3,597 | 0 | +20 |
+| nc_polar | 2 | 174,558 | 31,053 | 0 | +23 |
+| nc_fot | 2 | 20,513 | 6,391 | 0 | +2 |
+| nc_metric | 2 | 10,911,036 | 1,054,788 | 0 | +2 |
+| nc_metric, 16 lanes (border paths) | - | 1,388,250 | 136,038 | 0 | +5 |
+| nc_window | 2 | 2,562,374 | 570,576 | 0 | +3 |
+| nc_unwrap | 2 | 16,881 | 4,566 | 0 | +254 |
+| nc_out | 2 | 414,877 | 51,154 | 36 | +70 |
+| block (without the top's port registers) | | 28,212,635 | 3,440,653 | 72 | |
 
-One metric cell is 2,205 cells and one lane about 14,500, so the 4,096 cells
+One metric cell is 2,200 cells and one lane about 14,300, so the 4,096 cells
 of a polarization make up 82% of its metric.
 
 Sign-off checks, described in `doc/signoff.rst`, run at 8 lanes: line and
@@ -243,8 +245,8 @@ and its own tests, and runs without Neath-CPR.
 The equalizer is complete and bit-exact to its model, and it is not yet
 released. It passes lint, elaboration, the tests, coverage, the formal proofs
 and the mutants in CI, and its gate-level runs (`make gls`) and the chain into
-Neath-CPR pass. Its full-size synthesis (`make synth`) passed before the
-filter's products were widened. Every unit of its layout but the register and
+Neath-CPR pass. Every unit meets the clock in its full-size synthesis
+(`make synth`). Every unit of its layout but the register and
 error units meets setup and hold at both corners (`make pnr`), and every
 routed unit is proved equal to its RTL (`make equiv`). `.ci/run` passes
 within the hour on two cores. The release waits for those two units to meet
@@ -341,20 +343,19 @@ block keeps the widths of the specification.
 Full-size synthesis at the slow ASAP7 corner and 480 MHz runs unit by unit
 (`make synth`), in the same call as Neath-CPR's units, with the filter's lane
 kept as a module and built once, as Neath-CPR's metric lane is, and its border
-paths timed in a 16-lane build. Every unit meets the clock. The row of
-`nc_eq_err` comes from a run of that unit alone after its frequency estimate's
-lane sum was split (`make synth`), where the call of all three blocks had
-found it 110 ps short.
+paths timed in a 16-lane build. Every unit meets the clock, the gradient unit
+at the synthesis tool's next effort level, where the default left it 19 ps
+short.
 
 | unit | cells | registers | macros | slack (ps) |
 |---|---|---|---|---|
-| nc_eq_fir | 6,102,820 | 483,684 | 0 | +11 |
-| nc_eq_fir, 16 lanes (border paths) | 774,404 | 60,884 | 0 | +53 |
-| nc_eq_err | 3,209,644 | 433,811 | 9 | +107 |
-| nc_eq_grad | 1,004,457 | 100,867 | 26 | +8 |
-| nc_eq_taps | 135,373 | 15,848 | 0 | 0 |
-| nc_eq_csr | 16,674 | 3,556 | 0 | +9 |
-| block | 10,468,968 | 1,037,766 | 35 | |
+| nc_eq_fir | 6,298,020 | 506,212 | 0 | +26 |
+| nc_eq_fir, 16 lanes (border paths) | 787,683 | 63,700 | 0 | +53 |
+| nc_eq_err | 3,225,744 | 433,801 | 9 | +106 |
+| nc_eq_grad | 1,052,577 | 100,867 | 26 | +25 |
+| nc_eq_taps | 140,169 | 15,848 | 0 | +12 |
+| nc_eq_csr | 16,679 | 3,556 | 0 | +13 |
+| block | 10,733,189 | 1,060,284 | 35 | |
 
 The equalizer's sign-off checks run at 8 lanes beside Neath-CPR's
 (`doc/signoff.rst`). Its tests reach 100% of the lines and branches of every
@@ -376,18 +377,18 @@ from their abstract and timing models. The frequency estimate `nc_eq_freq` is
 also laid out alone. Every unit routes with no DRC violation and the final
 design rule check finds nothing. Every unit but the register and error units
 meets setup and hold at both corners at 480 MHz (`make pnr`). `nc_eq_csr`
-misses hold at BC by 5.10 ps and `nc_eq_err` misses setup at WC by 127.94 ps,
+misses hold at BC by 8.56 ps and `nc_eq_err` misses setup at WC by 127.94 ps,
 both listed among the known issues. Slack is in ps, and the area of
 `nc_eq_err` includes its macros.
 
 | unit | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | final check | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
-| nc_eq_csr | 49,302 | 4,532.3 | 49.4% | +13.30 | +59.13 | +185.20 | -5.10 | 0 | 0 | 0 |
+| nc_eq_csr | 49,217 | 4,566.5 | 49.8% | +17.53 | +63.33 | +183.66 | -8.56 | 0 | 0 | 0 |
 | nc_eq_taps | 193,447 | 19,517.1 | 57.0% | +68.53 | +60.36 | +576.44 | +16.61 | 0 | 0 | 0 |
-| nc_eq_grad (17 macros) | 613,340 | 81,604.0 | 51.0% | +136.68 | +27.53 | +528.18 | +15.27 | 0 | 0 | 0 |
-| nc_eq_fir | 475,918 | 58,856.6 | 49.9% | +159.75 | +40.33 | +523.06 | +14.73 | 0 | 0 | 0 |
+| nc_eq_grad (17 macros) | 633,246 | 82,119.7 | 51.0% | +34.26 | +49.31 | +282.57 | +9.92 | 0 | 0 | 0 |
+| nc_eq_fir | 478,999 | 59,414.4 | 50.4% | +148.22 | +50.37 | +513.62 | +16.25 | 0 | 0 | 0 |
 | nc_eq_search | 481,720 | 57,637.6 | 38.1% | +120.03 | +67.13 | +321.60 | +14.32 | 0 | 0 | 0 |
-| nc_eq_freq | 35,874 | 4,633.9 | 47.8% | +300.82 | +43.57 | +712.11 | +6.41 | 0 | 0 | 0 |
+| nc_eq_freq | 35,925 | 4,644.4 | 47.7% | +308.69 | +39.52 | +939.64 | +7.27 | 0 | 0 | 0 |
 | nc_eq_err (2 searches, 5 macros) | 182,291 | 332,280.0 | 88.4% | -127.94 | +31.50 | +479.13 | +11.79 | 0 | 0 | 0 |
 
 The borders are covered as in Neath-CPR, with a border figure of 250 ps, and
@@ -398,12 +399,12 @@ hands on may take four fifths of it.
 
 | unit | border figure (ps) | tree at WC (ps) | tree at BC (ps) | hold buffers | at inputs | at outputs |
 |---|---|---|---|---|---|---|
-| nc_eq_csr | 250 | 222 to 267 | 122 to 142 | 24,730 | 867 | 23,796 |
+| nc_eq_csr | 250 | 214 to 257 | 116 to 135 | 24,446 | 945 | 23,429 |
 | nc_eq_taps | 250 | 271 to 319 | 156 to 188 | 29,433 | 11,970 | 16,335 |
-| nc_eq_grad | 250 | 293 to 590 | 173 to 344 | 18,212 | 16,929 | 0 |
-| nc_eq_fir | 250 | 434 to 504 | 241 to 286 | 17,693 | 17,667 | 0 |
+| nc_eq_grad | 250 | 286 to 656 | 168 to 391 | 21,553 | 17,935 | 0 |
+| nc_eq_fir | 250 | 416 to 482 | 238 to 284 | 17,143 | 17,129 | 0 |
 | nc_eq_search | 410 | 647 to 786 | 370 to 434 | 18,446 | 3,463 | 0 |
-| nc_eq_freq | 250 | 211 to 253 | 114 to 132 | 598 | 491 | 107 |
+| nc_eq_freq | 250 | 217 to 258 | 115 to 133 | 616 | 512 | 101 |
 | nc_eq_err | 250 | 141 to 880 | 89 to 490 | 19,207 | 16,029 | 0 |
 
 `make equiv` proved each of these routed netlists equal to its RTL at 8 lanes
@@ -414,12 +415,12 @@ runs limited to 8 and 9 GB ran out of memory.
 
 | unit | cells | result | seconds |
 |---|---|---|---|
-| nc_eq_csr | 48,060 | equal | 12 |
+| nc_eq_csr | 47,975 | equal | 8 |
 | nc_eq_taps | 189,673 | equal | 212 |
-| nc_eq_grad | 596,485 | equal | 849 |
-| nc_eq_fir | 465,093 | equal | 845 |
+| nc_eq_grad | 618,986 | equal | 336 |
+| nc_eq_fir | 468,174 | equal | 272 |
 | nc_eq_search | 468,025 | equal | 614 |
-| nc_eq_freq | 34,597 | equal | 48 |
+| nc_eq_freq | 34,645 | equal | 24 |
 | nc_eq_err | 173,582 | equal | 169 |
 
 `make gls` synthesized the equalizer's 8-lane top (2,012,272 cells, 249,453
@@ -536,17 +537,19 @@ Full-size synthesis at the slow ASAP7 corner and 480 MHz runs unit by unit
 (`make synth`), with the transform's column stages kept as modules and their
 border paths timed in a 16-lane build, as the metric's and the filter's are.
 The forward transform is the unit, and the inverse differs only in the signs
-of its twiddle products. Every unit meets the clock.
+of its twiddle products. Every unit meets the clock. The frames and bins that
+the units hand on settle after three tenths of the period on both sides of
+their borders (`syn/nc_top.sdc`).
 
 | unit | instances | cells | registers | macros | slack (ps) |
 |---|---|---|---|---|---|
-| nc_cd_frame | 1 | 65,720 | 18,442 | 0 | +315 |
-| nc_cd_fft, forward | 4 | 1,302,289 | 274,838 | 0 | +1 |
-| nc_cd_fft, 16 lanes (border paths) | - | 100,470 | 21,688 | 0 | +25 |
-| nc_cd_coef | 2 | 700,343 | 88,668 | 0 | +8 |
-| nc_cd_out | 2 | 26,716 | 4,625 | 0 | +400 |
-| nc_cd_csr | 1 | 96,309 | 31,140 | 0 | +37 |
-| block, the forward transform counted for all four (without the top's tag and flag delay lines) | | 6,825,303 | 1,335,520 | 0 | |
+| nc_cd_frame | 1 | 65,735 | 18,442 | 0 | +63 |
+| nc_cd_fft, forward | 4 | 1,300,542 | 274,838 | 0 | +5 |
+| nc_cd_fft, 16 lanes (border paths) | - | 100,561 | 21,688 | 0 | +20 |
+| nc_cd_coef | 2 | 702,961 | 88,668 | 0 | +16 |
+| nc_cd_out | 2 | 26,717 | 4,625 | 0 | +352 |
+| nc_cd_csr | 1 | 96,302 | 31,140 | 0 | +6 |
+| block, the forward transform counted for all four (without the top's tag and flag delay lines) | | 6,823,561 | 1,335,520 | 0 | |
 
 The compensator's sign-off checks run at 8 lanes beside the other blocks'
 (`doc/signoff.rst`). Its tests reach 100% of the lines and branches of every
@@ -561,19 +564,18 @@ accounting of the frame unit are proved by k-induction (`make formal`).
 | issue | reason |
 |---|---|
 | No whole polarization has been synthesized, and the metric's border paths are timed at 16 lanes only | The flat 128-lane metric does not fit in memory. The 16-lane build has the same fanout on every net that crosses a lane or cell border as the 128-lane block. |
-| The metric is 10.96 million cells per polarization (`make synth`), above the aim of half its former 19.3 million (9.7 million) | Two sizings were synthesized: the root form at the first word lengths (8-bit table root, 2 fractional bits of `a`) gave 13.0 million, and the swept word lengths gave 10.85 million with one fractional bit of `a` and 10.96 million with the integer `a` that is built. A coarser angle distance on top of them measured +0.24 dB for 256-QAM in pMAP, above its former +0.23 dB, and a 10-bit metric, which would change the reset bank, was only screened at 5x10^4 symbols. The cells are 82% of the metric. |
-| The block is 28.3 million cells, above the planned 5 to 15 million | The metric array is 21.9 million of it. |
+| The metric is 10.91 million cells per polarization (`make synth`), above the aim of half its former 19.3 million (9.7 million) | Two sizings were synthesized: the root form at the first word lengths (8-bit table root, 2 fractional bits of `a`) gave 13.0 million, and the swept word lengths gave 10.85 million with one fractional bit of `a` and 10.96 million with the integer `a` that is built. A coarser angle distance on top of them measured +0.24 dB for 256-QAM in pMAP, above its former +0.23 dB, and a 10-bit metric, which would change the reset bank, was only screened at 5x10^4 symbols. The cells are 82% of the metric. |
+| The block is 28.2 million cells, above the planned 5 to 15 million | The metric array is 21.8 million of it. |
 | 256-QAM misses 0.3 dB against the floating-point BPS in the Euclidean metric (+0.35 dB, pMAP +0.23 dB) | Five candidate rings are kept for area. Seven would give -0.01 dB (Euclidean) and +0.10 dB (pMAP). The requirement's 0.3 dB applies to 16- and 64-QAM, which hold it. |
 | Coverage is measured at 8 lanes only | A 128-lane Verilator build of the top does not finish on a 24 GB machine. The lines and branches are the same at both sizes. |
 | The random-commit test counts slips far from a switch instead of failing on them | At 20 dB, epochs drawn with N = 3 and pMAP slip on their own (6 in 52 commits, also in the model with no commit). Slips within 159 symbols of a switch fail the test. |
 | OpenROAD's own design rule check, run as DEF on the final layouts of an earlier round of `make pnr`, reported 503 items in seven units where the flow's check of the same layouts reported none, and it has not been run on the present layouts | Corner spacing items on M2 and M3 (129) come from its reading of the corner rule as the larger axis gap, and the min-width items (3) are routing patches that overlap a wider wire end, so neither is a violation (`doc/signoff.rst`). Corner spacing items on M4 and M6 (6) and end-of-line, keep-out and spacing items on M1 to M4 (365, nearly all between shapes of one net) have not been explained, although the platform's KLayout deck flags none of the places of OpenROAD's items in `nc_fot`. `nc_window` was not checked this way, because the machine ran out of memory when the check had reached 11 GB. |
 | The platform's KLayout deck, run on an earlier layout of `nc_fot` alone, flagged 82 items of M4 and M5 tip-to-tip and parallel-run rules (M4.S.3, M4.S.5, M5.S.5) and items within the standard cells | The LEF that the router follows does not carry these rules, and the deck is not part of `make pnr` (29 minutes on one core for `nc_fot`). The items have not been analysed. |
-| `nc_eq_csr` misses hold at BC by 5.10 ps on the bank output `o_banks[159]` (`make pnr`) | The bank outputs must not change before 260 ps at BC and must have settled by 585 ps at WC, while the unit's tree comes out at 122 to 142 ps at BC and 222 to 267 ps at WC, so their hold buffers leave 13.30 ps of setup slack at WC and the repair stops short. Hold repaired with 0, 20 and 40 ps in hand left -11.69, -4.72 and -5.10 ps, the first two on the APB read data before the banks had a settle time of their own, and 80 ps stopped the repair at its buffer cap. A later settle time for the banks, such as 0.35 of the period, would widen the window and has not been run. |
+| `nc_eq_csr` misses hold at BC by 8.56 ps on the bank output `o_banks[49]`, 107 endpoints in all (`make pnr`) | The bank outputs must not change before 260 ps at BC and must have settled by 585 ps at WC, while the unit's tree comes out at 116 to 135 ps at BC and 214 to 257 ps at WC, so their hold buffers leave 17.53 ps of setup slack at WC and the repair stops short. Five layouts were made: hold repaired with 0, 20 and 40 ps in hand left -11.69, -4.72 and -5.10 ps under earlier budgets of the SDC (the first two before the banks had a settle time of their own), 80 ps stopped the repair at its buffer cap, and the present SDC with 40 ps left -8.56 ps. A later settle time for the banks, such as 0.35 of the period, would widen the window and has not been run. |
 | `nc_eq_err` misses setup at WC by 127.94 ps, from the bank input `i_banks[189]` through 51 hold buffers and the square of the grid step into `grid_sq_r` (`make pnr`) | The unit's tree is built out to the searches' own insertion and clocks its registers from 141 to 880 ps at WC, so a bank bit that may change from 250 ps on needs about 600 ps of hold delay into its late registers, and the hold repair put its buffers where they also lengthen the long paths of the square. Four layouts were made as the SDC gained its border kinds: -247.18 ps with every border at half the period, about -94 ps at global routing with the banks and the frequency at their own times (stopped there), -87.74 ps with the error power and errors as well, on the reset, and -127.94 ps once the reset kept a fifth of the period. A layout of the unit whose tree is not built out to the searches, so that the hold delay moves to the searches' inputs, has not been tried. |
 | Every border is covered on the assumption that the top brings the clock edge to the clock pin of every unit at the same time, with 20 ps of hold and 80 ps of setup for the wires and the skew between units | No top with the laid-out units placed in it has been built or timed. |
 | The units with deep clock trees carry many hold buffers at their inputs, `nc_window` 66,827 (16% of its cells), `nc_metric_settings` 14,822 and the equalizer's filter, gradient and error units 16,000 to 18,000 each, and the equalizer's register and tap units carry 23,796 and 16,335 at their outputs (`make pnr`) | One border figure serves both corners and every unit. An input into registers that the unit's tree clocks late at WC needs the whole difference as delay, and an output that leaves early at BC likewise. A top whose tree gave each unit its clock earlier by the unit's own insertion would remove most of them, and budgets would then be drawn from each unit's tree. |
 | Every unit but `nc_eq_err` was laid out before the reset had a budget of its own, and `nc_eq_fir`, `nc_eq_grad`, `nc_eq_freq` and `nc_eq_csr` also before the banks and the read-back values had their settle times (`make pnr`) | These ports then had to settle by half the period, so the checks of those units were stricter than the SDC's present figures on them and the same on every other port. The present SDC has not been run on them. |
-| `make synth` has not been run since the filter's products were widened by one bit, the frequency estimate's mean gained its common shift, the metric's settings became a module of their own and the port budgets of the SDC changed, so the three synthesis tables come from the former RTL and budgets | A call of all three blocks takes about half an hour of the machine, which the layouts of both blocks needed. The settings unit synthesizes to the same 8-lane netlist as before. The filter's products and pair sums are one bit wider, in a unit that met the clock at full size with 11 ps to spare, and the mean's shift adds eight levels of logic, about 430 ps by an estimate without wires, to a stage of the frequency estimate that took about 250 ps. |
 | 256-QAM with a 200 MHz offset and the reset (16-QAM) step sizes gives 62.1 and 54.5% wrong DD decisions, against 46.8 and 23.7% with its own settings (`make eq-targets`, printed row) | The reset values suit 16-QAM, and software writes the row of the specification's settings table for another format. With an adaptation delay of 39 cycles this row lost DD at 25.4 dB; with the present 42 it holds on the same seed. |
 | The share of wrong DD decisions with a 200 MHz offset is well above that of a slicer given the true phase at 64- and 256-QAM (`make eq-targets`) | At the SNR of a BER of 1e-2, 27.3% against 16.3% at 64-QAM and 46.8% against 29.0% at 256-QAM, with an rms phase error of the carrier search of 9.5 and 13.9 degrees. Its window is at most 15 lanes over 30 search lanes, and the fourth-power frequency estimate was off by up to 75 MHz at 256-QAM. A wider search (a 4-bit `CAR_N` and 46 search lanes) would change the RTL and has not been made. Holding `F` in DD did not help 256-QAM. |
 | The carrier search routes only on M2 to M5, and the power grid of `nc_eq_err` warns of 19 missing M4 to M5 vias at the edge of one register file | The search's abstract leaves M6 free for the error unit's power stripes. The missing vias were not checked further, and the router's and the final design rule checks report nothing. |
@@ -581,13 +583,12 @@ accounting of the frame unit are proved by k-induction (`make formal`).
 | The 16-QAM row of the settings table holds `F` in DD at its value from the last CMA beat, which scatters at `FAVG` 8 (one output held 413 MHz at 13.9 dB with a 200 MHz offset) | DD holds there, with 10.0% wrong decisions against 5.8% with the true phase (`make eq-targets`). |
 | In the chain of the equalizer and Neath-CPR, Neath-CPR's frequency tracker runs on the unconverged equalizer output during CMA and pulls in only about 450 beats after the equalizer opens (`make test`) | Neath-CPR stays at its reset settings in that test. Its frequency drifts to about -1.0 to -1.25 times the offset during CMA and overshoots before it settles, where a clean input pulls in within 296 to 339 beats. Holding the tracker until the equalizer opens would avoid it. In one channel of the model at 8 lanes the tracker locked falsely at about -6.6 times the offset for 2,600 beats, and no 8-lane chain run is in the suite. |
 | The chain test drives the equalizer at an input level of 40 rather than the nominal 48 | At 48 about 0.4% of input samples clip at 9 bits, which leaves about one decision error per 50 beats per polarization in the model at any SNR. |
-| `nc_eq_taps` meets the clock at full size with 0 ps to spare (`make synth`) | Its worst path runs from the bank select into the step-size registers. |
 | The compensator is not laid out, proved equal after layout or run at gate level, and it has no test plan with cover points and no chain into the equalizer | These follow its first build. Its units were synthesized at full size only (`make synth`). |
 | The random-commit run has 26 commits at 8 lanes but only 6 at 128 lanes (`make test`) | At 128 lanes every change of a delay set rewrites 512 coefficient registers, about 1,000 cycles of APB each, which the run's traffic does not span. The 128-lane run mixes delay sets, unchanged sets and sets with 8 changed bins. |
 | At 8 lanes the model's coefficient function cannot compensate 2,400 ps/nm | The overlap is 16 samples at 8 lanes, and the function's 16-sample taper covers the whole response. The 8-lane tests use 150 ps/nm with a taper of one sample, and the receiver's error-free check at 2,400 ps/nm runs at 128 lanes. |
 | A constant or a pure tone of 32 counts or more saturates the forward transform at 512 points (128 at 32 points), so a constant -256 under the reset set comes out as -16 | The transform keeps four halvings in the forward direction, which leave dispersed QAM at an rms of 64 counts about 18 dB below full scale in its bins. The specification states the usable input, and DC must be removed upstream. |
 | Under the reset set about 0.02% of output samples differ from the input delayed by 128 samples by one LSB at 128 lanes, so an input of -256 or +255 can on rare beats count an output saturation | The two transforms round at every column. Tests compare every sample with the twin, and check order and count with impulse markers. |
-| The full-size transform meets the clock with 1 ps to spare and the coefficient multiply with 8 ps (`make synth`) | The synthesis tool trades spare time for area. Its own estimates for builds for speed left 634 to 895 ps in the worst columns and bins. |
+| The full-size transform meets the clock with 5 ps to spare, its 16-lane border build with 20 ps and the coefficient multiply with 16 ps (`make synth`) | The synthesis tool trades spare time for area. Its own estimates for builds for speed left 634 to 895 ps in the worst columns and bins. |
 | Coverage leaves out `test_review` and `test_top_offset_largest_gains`, whose settings differ from their 8-lane sections, and the random-start and full-size-only runs (`make coverage`) | The first two were also left out before the replay, when runs were taken once per module. Every figure of the three blocks is reached without them, and they run in `make test`. |
 | The top-level environments of the equalizer and the compensator repeat much of each other's code (cycle loop, APB driver, reset handling) | Each block's environment was written for its own twin. A common base in `dv/tests` would hold the shared part. |
 
