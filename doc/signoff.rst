@@ -335,7 +335,11 @@ between their clock pins. Two kinds of border settle at other times, with the
 same figure on both sides. The equalizer's banks (``o_banks`` of the register
 unit, ``i_banks`` of the units that read them) leave straight from registers
 and have settled after three tenths of the period, because the error unit
-feeds them through long logic into its registers and its searches. The
+feeds them through long logic into its registers and its searches. So do the
+frames and bins that the compensator's units hand on (``o_x_frame``,
+``o_y_frame``, ``o_data``, ``o_bins`` and the ``i_data`` and ``i_bins`` that
+take them), because the first column of each transform takes its butterflies
+straight from its inputs. The
 frequency estimate and error power that a register unit reads back
 (``o_freq``, ``o_epm``) and the errors that the gradient unit takes
 (``o_err_*``) reach registers on the receiving side through at most a read
