@@ -173,15 +173,15 @@ taps.
 
 | unit | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | final check | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
-| nc_csr | 16,557 | 1,994.9 | 53.0% | +183.35 | +41.99 | +625.55 | +23.10 | 0 | 0 | 0 |
-| nc_polar | 12,891 | 1,622.3 | 48.4% | +189.87 | +25.25 | +620.47 | +15.98 | 0 | 0 | 0 |
-| nc_fot | 5,483 | 723.4 | 53.3% | +117.22 | +27.02 | +577.36 | +16.43 | 0 | 0 | 0 |
-| nc_metric_settings | 46,797 | 5,624.2 | 63.3% | +331.40 | +44.01 | +807.45 | +13.26 | 0 | 0 | 0 |
-| nc_metric_lane | 19,003 | 2,086.7 | 53.5% | +161.97 | +47.69 | +606.43 | +16.72 | 0 | 0 | 0 |
+| nc_csr | 16,178 | 1,967.7 | 53.2% | +237.79 | +41.28 | +320.35 | +22.64 | 0 | 0 | 0 |
+| nc_polar | 12,916 | 1,625.9 | 48.5% | +185.08 | +45.43 | +617.35 | +16.20 | 0 | 0 | 0 |
+| nc_fot | 6,197 | 779.1 | 57.4% | +147.73 | +25.88 | +592.11 | +17.50 | 0 | 0 | 0 |
+| nc_metric_settings | 47,744 | 5,663.3 | 63.7% | +326.71 | +32.66 | +804.81 | +12.24 | 0 | 0 | 0 |
+| nc_metric_lane | 18,586 | 2,061.2 | 52.9% | +165.64 | +39.00 | +604.30 | +15.67 | 0 | 0 | 0 |
 | nc_metric_cell | 2,769 | 276.2 | 52.2% | +53.03 | +39.44 | +548.56 | +14.60 | 0 | 0 | 0 |
-| nc_window | 417,599 | 52,753.1 | 66.1% | +154.43 | +39.70 | +612.27 | +10.69 | 0 | 0 | 0 |
-| nc_unwrap | 1,696 | 201.8 | 20.0% | +648.83 | +22.58 | +835.75 | +16.34 | 0 | 0 | 0 |
-| nc_out (3 macros) | 40,396 | 5,081.7 | 53.9% | +110.97 | +62.37 | +594.75 | +35.16 | 0 | 0 | 0 |
+| nc_window | 420,698 | 53,407.2 | 66.9% | +86.12 | +41.22 | +603.13 | +6.95 | 0 | 0 | 0 |
+| nc_unwrap | 1,697 | 201.8 | 20.0% | +656.85 | +19.81 | +841.14 | +17.57 | 0 | 0 | 0 |
+| nc_out (3 macros) | 40,586 | 5,095.2 | 54.1% | +224.86 | +66.82 | +643.89 | +33.70 | 0 | 0 | 0 |
 
 Every border between two units is timed from both sides by the same two
 figures (`doc/signoff.rst`). The block's clock is taken to reach every unit's
@@ -195,15 +195,15 @@ paths from the inputs and to the outputs (`make pnr`).
 
 | unit | border figure (ps) | tree at WC (ps) | tree at BC (ps) | hold buffers | at inputs | at outputs |
 |---|---|---|---|---|---|---|
-| nc_csr | 70 | 142 to 167 | 78 to 89 | 389 | 349 | 7 |
-| nc_polar | 70 | 122 to 144 | 66 to 77 | 275 | 258 | 0 |
-| nc_fot | 70 | 79 to 100 | 48 to 62 | 406 | 406 | 0 |
-| nc_metric_settings | 70 | 180 to 216 | 101 to 117 | 15,068 | 14,822 | 0 |
-| nc_metric_lane | 70 | 140 to 167 | 75 to 86 | 1,169 | 1,162 | 0 |
+| nc_csr | 70 | 133 to 155 | 71 to 83 | 460 | 421 | 0 |
+| nc_polar | 70 | 131 to 157 | 69 to 82 | 355 | 327 | 0 |
+| nc_fot | 70 | 113 to 135 | 60 to 68 | 1,113 | 839 | 0 |
+| nc_metric_settings | 70 | 180 to 217 | 100 to 118 | 16,029 | 15,783 | 0 |
+| nc_metric_lane | 70 | 125 to 149 | 69 to 79 | 775 | 769 | 0 |
 | nc_metric_cell | 70 | 62 to 74 | 34 to 39 | 23 | 23 | 0 |
-| nc_window | 70 | 339 to 391 | 194 to 228 | 70,789 | 66,827 | 0 |
-| nc_unwrap | 70 | 84 to 99 | 44 to 52 | 120 | 120 | 0 |
-| nc_out | 70 | 94 to 279 | 57 to 154 | 6,648 | 3,058 | 0 |
+| nc_window | 70 | 337 to 397 | 196 to 238 | 75,286 | 67,376 | 0 |
+| nc_unwrap | 70 | 83 to 98 | 44 to 51 | 121 | 121 | 0 |
+| nc_out | 70 | 96 to 296 | 60 to 156 | 6,794 | 3,213 | 0 |
 
 `make equiv` proved the routed netlist of every unit equal to its RTL at
 8 lanes, with the macros of `nc_out` compared at their pins and no x of the
@@ -211,15 +211,15 @@ RTL taken as a free value.
 
 | unit | cells | result | seconds |
 |---|---|---|---|
-| nc_csr | 15,874 | equal | 13 |
-| nc_polar | 12,247 | equal | 17 |
-| nc_fot | 5,142 | equal | 10 |
-| nc_metric_settings | 45,573 | equal | 30 |
-| nc_metric_lane | 18,308 | equal | 20 |
-| nc_metric_cell | 2,599 | equal | 7 |
-| nc_window | 409,743 | equal | 183 |
-| nc_unwrap | 1,403 | equal | 3 |
-| nc_out | 39,192 | equal | 109 |
+| nc_csr | 15,501 | equal | 4 |
+| nc_polar | 12,272 | equal | 5 |
+| nc_fot | 5,856 | equal | 3 |
+| nc_metric_settings | 46,520 | equal | 10 |
+| nc_metric_lane | 17,891 | equal | 8 |
+| nc_metric_cell | 2,599 | equal | 2 |
+| nc_window | 412,842 | equal | 80 |
+| nc_unwrap | 1,404 | equal | 1 |
+| nc_out | 39,382 | equal | 40 |
 
 `make gls` ran the synthesized 8-lane top from X in the four-state simulator
 with the kit's cell models (27 s and 3.4 GB for the simulation). Every control output
@@ -384,7 +384,7 @@ both listed among the known issues. Slack is in ps, and the area of
 | unit | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | final check | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
 | nc_eq_csr | 49,217 | 4,566.5 | 49.8% | +17.53 | +63.33 | +183.66 | -8.56 | 0 | 0 | 0 |
-| nc_eq_taps | 193,447 | 19,517.1 | 57.0% | +68.53 | +60.36 | +576.44 | +16.61 | 0 | 0 | 0 |
+| nc_eq_taps | 190,948 | 19,384.5 | 56.6% | +83.78 | +58.56 | +590.21 | +17.06 | 0 | 0 | 0 |
 | nc_eq_grad (17 macros) | 633,246 | 82,119.7 | 51.0% | +34.26 | +49.31 | +282.57 | +9.92 | 0 | 0 | 0 |
 | nc_eq_fir | 478,999 | 59,414.4 | 50.4% | +148.22 | +50.37 | +513.62 | +16.25 | 0 | 0 | 0 |
 | nc_eq_search | 481,720 | 57,637.6 | 38.1% | +120.03 | +67.13 | +321.60 | +14.32 | 0 | 0 | 0 |
@@ -400,7 +400,7 @@ hands on may take four fifths of it.
 | unit | border figure (ps) | tree at WC (ps) | tree at BC (ps) | hold buffers | at inputs | at outputs |
 |---|---|---|---|---|---|---|
 | nc_eq_csr | 250 | 214 to 257 | 116 to 135 | 24,446 | 945 | 23,429 |
-| nc_eq_taps | 250 | 271 to 319 | 156 to 188 | 29,433 | 11,970 | 16,335 |
+| nc_eq_taps | 250 | 278 to 330 | 166 to 194 | 27,033 | 12,851 | 12,997 |
 | nc_eq_grad | 250 | 286 to 656 | 168 to 391 | 21,553 | 17,935 | 0 |
 | nc_eq_fir | 250 | 416 to 482 | 238 to 284 | 17,143 | 17,129 | 0 |
 | nc_eq_search | 410 | 647 to 786 | 370 to 434 | 18,446 | 3,463 | 0 |
@@ -416,7 +416,7 @@ runs limited to 8 and 9 GB ran out of memory.
 | unit | cells | result | seconds |
 |---|---|---|---|
 | nc_eq_csr | 47,975 | equal | 8 |
-| nc_eq_taps | 189,673 | equal | 212 |
+| nc_eq_taps | 187,174 | equal | 55 |
 | nc_eq_grad | 618,986 | equal | 336 |
 | nc_eq_fir | 468,174 | equal | 272 |
 | nc_eq_search | 468,025 | equal | 614 |
@@ -574,8 +574,8 @@ accounting of the frame unit are proved by k-induction (`make formal`).
 | `nc_eq_csr` misses hold at BC by 8.56 ps on the bank output `o_banks[49]`, 107 endpoints in all (`make pnr`) | The bank outputs must not change before 260 ps at BC and must have settled by 585 ps at WC, while the unit's tree comes out at 116 to 135 ps at BC and 214 to 257 ps at WC, so their hold buffers leave 17.53 ps of setup slack at WC and the repair stops short. Five layouts were made: hold repaired with 0, 20 and 40 ps in hand left -11.69, -4.72 and -5.10 ps under earlier budgets of the SDC (the first two before the banks had a settle time of their own), 80 ps stopped the repair at its buffer cap, and the present SDC with 40 ps left -8.56 ps. A later settle time for the banks, such as 0.35 of the period, would widen the window and has not been run. |
 | `nc_eq_err` misses setup at WC by 127.94 ps, from the bank input `i_banks[189]` through 51 hold buffers and the square of the grid step into `grid_sq_r` (`make pnr`) | The unit's tree is built out to the searches' own insertion and clocks its registers from 141 to 880 ps at WC, so a bank bit that may change from 250 ps on needs about 600 ps of hold delay into its late registers, and the hold repair put its buffers where they also lengthen the long paths of the square. Four layouts were made as the SDC gained its border kinds: -247.18 ps with every border at half the period, about -94 ps at global routing with the banks and the frequency at their own times (stopped there), -87.74 ps with the error power and errors as well, on the reset, and -127.94 ps once the reset kept a fifth of the period. A layout of the unit whose tree is not built out to the searches, so that the hold delay moves to the searches' inputs, has not been tried. |
 | Every border is covered on the assumption that the top brings the clock edge to the clock pin of every unit at the same time, with 20 ps of hold and 80 ps of setup for the wires and the skew between units | No top with the laid-out units placed in it has been built or timed. |
-| The units with deep clock trees carry many hold buffers at their inputs, `nc_window` 66,827 (16% of its cells), `nc_metric_settings` 14,822 and the equalizer's filter, gradient and error units 16,000 to 18,000 each, and the equalizer's register and tap units carry 23,796 and 16,335 at their outputs (`make pnr`) | One border figure serves both corners and every unit. An input into registers that the unit's tree clocks late at WC needs the whole difference as delay, and an output that leaves early at BC likewise. A top whose tree gave each unit its clock earlier by the unit's own insertion would remove most of them, and budgets would then be drawn from each unit's tree. |
-| Every unit but `nc_eq_err` was laid out before the reset had a budget of its own, and `nc_eq_fir`, `nc_eq_grad`, `nc_eq_freq` and `nc_eq_csr` also before the banks and the read-back values had their settle times (`make pnr`) | These ports then had to settle by half the period, so the checks of those units were stricter than the SDC's present figures on them and the same on every other port. The present SDC has not been run on them. |
+| The units with deep clock trees carry many hold buffers at their inputs, `nc_window` 67,376 (16% of its cells), `nc_metric_settings` 15,783 and the equalizer's filter, gradient and error units 16,000 to 18,000 each, and the equalizer's register and tap units carry 23,429 and 12,997 at their outputs (`make pnr`) | One border figure serves both corners and every unit. An input into registers that the unit's tree clocks late at WC needs the whole difference as delay, and an output that leaves early at BC likewise. A top whose tree gave each unit its clock earlier by the unit's own insertion would remove most of them, and budgets would then be drawn from each unit's tree. |
+| `nc_eq_search` was laid out before the reset had a budget of its own, and `nc_eq_err` places the abstract and timing models of that layout (`make pnr`) | The reset then had to settle by half the period, so the search's check was stricter than the present SDC's fifth of the period on that port and the same on every other port. Its proof needs 19 GB, and it was not laid out again. |
 | 256-QAM with a 200 MHz offset and the reset (16-QAM) step sizes gives 62.1 and 54.5% wrong DD decisions, against 46.8 and 23.7% with its own settings (`make eq-targets`, printed row) | The reset values suit 16-QAM, and software writes the row of the specification's settings table for another format. With an adaptation delay of 39 cycles this row lost DD at 25.4 dB; with the present 42 it holds on the same seed. |
 | The share of wrong DD decisions with a 200 MHz offset is well above that of a slicer given the true phase at 64- and 256-QAM (`make eq-targets`) | At the SNR of a BER of 1e-2, 27.3% against 16.3% at 64-QAM and 46.8% against 29.0% at 256-QAM, with an rms phase error of the carrier search of 9.5 and 13.9 degrees. Its window is at most 15 lanes over 30 search lanes, and the fourth-power frequency estimate was off by up to 75 MHz at 256-QAM. A wider search (a 4-bit `CAR_N` and 46 search lanes) would change the RTL and has not been made. Holding `F` in DD did not help 256-QAM. |
 | The carrier search routes only on M2 to M5, and the power grid of `nc_eq_err` warns of 19 missing M4 to M5 vias at the edge of one register file | The search's abstract leaves M6 free for the error unit's power stripes. The missing vias were not checked further, and the router's and the final design rule checks report nothing. |
