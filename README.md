@@ -96,9 +96,9 @@ output that differs from the recorded one (`tools/README.rst`). Lint runs
 beside the other targets from the start, and the formal proofs beside
 coverage. Coverage replays the runs that `make test` recorded instead of
 running cocotb again. On a clean clone with an empty HOME, `.ci/run` passed in
-1,026 s on eight cores (elab 12 s, test 425 with 358 tests passed, coverage
-300, mutants 287, and beside them lint 279 and formal 314), including the
-installation of the Python packages. Held to two cores by `taskset`, the
+622 s on eight cores (elab 9 s, test 269 with 440 tests passed, coverage
+173, mutants 167, and beside them lint 176 and formal 147), including the
+installation of the Python packages, and left an 8.5 GB build folder. Held to two cores by `taskset`, the
 same run passed in 3,224 s (elab 26 s, test 1,368, coverage 995, mutants 832,
 and beside them lint 505 and formal 767). `make
 synth`, `make pnr`, `make equiv` and `make gls` run outside CI. The tools
@@ -311,7 +311,7 @@ Neath-CPR's model and differential decoding.
 | quantity | target | measured | make target |
 |---|---|---|---|
 | latency, every mode, with and without gaps | at most 16 cycles, fixed | 8 cycles, one output per input beat, in every test | `make test` |
-| RTL against the bit-exact model | every output and captured tap | bit-exact in all 66 top-level and 6 error-unit tests, 128 and 8 lanes | `make test` |
+| RTL against the bit-exact model | every output and captured tap | bit-exact in all 108 top-level and 6 error-unit tests, 128 and 8 lanes | `make test` |
 | fixed-point penalty at a BER of 1e-2, 16-QAM, DD after CMA, DGD 0.5 symbol, dvTs 1e-4, random rotation | within 0.3 dB | +0.02 dB (17.14 against 17.12 dB) | `make eq-sweep` |
 | convergence from the centre spike, CMA then DD, 20 random rotations, default settings | converges and holds DD | 20 of 20, median 425 beats, worst 900 | `make eq-targets` |
 | DD under a rotation of 100 krad/s, 16-QAM | held | held, +0.22 dB; fastest rate held 200 krad/s | `make eq-targets` |
@@ -518,7 +518,7 @@ slicer with the known carrier phase after the compensator.
 | latency, with and without gaps | at most 48 cycles, fixed | 43 cycles (23 at 8 lanes), one output beat per input beat, in every test | `make test` |
 | full rate at 100% valid | no stall | one beat a cycle in and out | `make test` |
 | one stream under two gap patterns | the same output | the same output | `make test` |
-| RTL against the bit-exact model | every output sample, epoch and counter | bit-exact in all 61 top-level and transform tests, 128 and 8 lanes | `make test` |
+| RTL against the bit-exact model | every output sample, epoch and counter | bit-exact in all 81 top-level and transform tests, 128 and 8 lanes | `make test` |
 | fixed-point penalty, 16-QAM, +2,400 / -2,400 ps/nm | within 0.3 dB | +0.00 / +0.00 dB | `make cd-targets` |
 | fixed-point penalty, 64-QAM, +2,400 / -2,400 ps/nm | printed only | +0.01 / +0.01 dB | `make cd-targets` |
 | floating-point compensator against no dispersion, 16-QAM, +2,400 / -2,400 ps/nm | within 0.2 dB | -0.02 / +0.01 dB (13.89 and 13.91 against 13.91 dB) | `make cd-targets` |
@@ -590,6 +590,7 @@ accounting of the frame unit are proved by k-induction (`make formal`).
 | Under the reset set about 0.02% of output samples differ from the input delayed by 128 samples by one LSB at 128 lanes, so an input of -256 or +255 can on rare beats count an output saturation | The two transforms round at every column. Tests compare every sample with the twin, and check order and count with impulse markers. |
 | The full-size transform meets the clock with 5 ps to spare, its 16-lane border build with 20 ps and the coefficient multiply with 16 ps (`make synth`) | The synthesis tool trades spare time for area. Its own estimates for builds for speed left 634 to 895 ps in the worst columns and bins. |
 | Coverage leaves out `test_review` and `test_top_offset_largest_gains`, whose settings differ from their 8-lane sections, and the random-start and full-size-only runs (`make coverage`) | The first two were also left out before the replay, when runs were taken once per module. Every figure of the three blocks is reached without them, and they run in `make test`. |
+| The wraps of the 32-bit counters of all three blocks, the equalizer's averaging register near its 42-bit limit and its CORDIC input shift above 10 are reached by no test (`make test`) | Software cannot preset the counters, and the other cases need tens of thousands of beats to billions of events. The corner tests reach every other arithmetic limit that the ports can drive. |
 | The top-level environments of the equalizer and the compensator repeat much of each other's code (cycle loop, APB driver, reset handling) | Each block's environment was written for its own twin. A common base in `dv/tests` would hold the shared part. |
 
 ## Layout
