@@ -99,8 +99,8 @@ running cocotb again. On a clean clone with an empty HOME, `.ci/run` passed in
 622 s on eight cores (elab 9 s, test 269 with 440 tests passed, coverage
 173, mutants 167, and beside them lint 176 and formal 147), including the
 installation of the Python packages, and left an 8.5 GB build folder. Held to two cores by `taskset`, the
-same run passed in 3,224 s (elab 26 s, test 1,368, coverage 995, mutants 832,
-and beside them lint 505 and formal 767). `make
+same run passed in 1,927 s (elab 14 s, test 853, coverage 645, mutants 410,
+and beside them lint 389 and formal 532). `make
 synth`, `make pnr`, `make equiv` and `make gls` run outside CI. The tools
 behind these targets, their versions and the simulator modes are described in
 `tools/README.rst`, and the sign-off checks in `doc/signoff.rst`.
