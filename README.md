@@ -591,7 +591,7 @@ accounting of the frame unit are proved by k-induction (`make formal`).
 | The full-size transform meets the clock with 5 ps to spare, its 16-lane border build with 20 ps and the coefficient multiply with 16 ps (`make synth`) | The synthesis tool trades spare time for area. Its own estimates for builds for speed left 634 to 895 ps in the worst columns and bins. |
 | Coverage leaves out `test_review` and `test_top_offset_largest_gains`, whose settings differ from their 8-lane sections, and the random-start and full-size-only runs (`make coverage`) | The first two were also left out before the replay, when runs were taken once per module. Every figure of the three blocks is reached without them, and they run in `make test`. |
 | The wraps of the 32-bit counters of all three blocks, the equalizer's averaging register near its 42-bit limit and its CORDIC input shift above 10 are reached by no test (`make test`) | Software cannot preset the counters, and the other cases need tens of thousands of beats to billions of events. The corner tests (`test_top_extremes`, `test_eq_extremes`, `test_cd_extremes`) check in each case that their stimulus reaches the corner it aims at. |
-| The top-level environments of the equalizer and the compensator repeat much of each other's code (cycle loop, APB driver, reset handling) | Each block's environment was written for its own twin. A common base in `dv/tests` would hold the shared part. |
+| The top-level environments of the equalizer and the compensator repeat much of each other's code (cycle loop, APB driver, reset handling), and each block's corner-test module repeats its drive-and-compare loop from test to test | Each block's environment was written for its own twin. A common base in `dv/tests` would hold the shared part. |
 
 ## Layout
 
