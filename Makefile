@@ -58,13 +58,16 @@ PNR_DIR = $(BUILD)/pnr
 NC_PNR_UNITS = nc_csr nc_polar nc_fot nc_metric_cell nc_metric_lane nc_metric_settings nc_window nc_unwrap nc_out
 EQ_PNR_UNITS = nc_eq_csr nc_eq_taps nc_eq_grad nc_eq_fir nc_eq_search nc_eq_freq nc_eq_err
 
+# the compensator is small enough at 8 lanes to be laid out whole
+CD_PNR_UNITS = nc_cd_top
+
 # The error unit places two copies of the routed search as macros, from the
 # abstract and timing models that the search's layout writes.
 PNR_ABSTRACT_UNITS = nc_eq_search
 PNR_MACROS_nc_eq_err = nc_eq_search
 PNR_ABSTRACT = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/$(1)
 pnr_macro_libs = $(foreach macro,$(PNR_MACROS_$(1)),$(abspath $(call PNR_ABSTRACT,$(macro))_WC.lib))
-PNR_UNITS ?= $(NC_PNR_UNITS) $(EQ_PNR_UNITS)
+PNR_UNITS ?= $(NC_PNR_UNITS) $(EQ_PNR_UNITS) $(CD_PNR_UNITS)
 PNR_JOBS ?= $(JOBS)
 
 # asap7 slow corner, macros last

@@ -467,9 +467,10 @@ Findings on the plan
        about 80,000 cells, the 64 complex multiplies of ``nc_cd_coef`` about
        190,000, and the block about 0.5 million.
      - medium
-     - The block is laid out unit by unit at 8 lanes from the same
-       configuration and SDC, and the README says so.
-     - not yet run: layout of the compensator follows its first build
+     - The estimate was high. The 8-lane block is 220,621 cells after
+       synthesis, so it is laid out whole at 8 lanes from the same
+       configuration and SDC as the other blocks, and the README says so.
+     - ``make pnr`` (``nc_cd_top``) and ``make equiv-nc_cd_top``
    * - The latency table counts too few twiddle columns, and a bank select in
        the multiply's first stage would put that stage over 1.5 ns.
      - low

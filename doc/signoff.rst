@@ -317,6 +317,14 @@ same make call lays out, because that layout deletes the old abstract first
 and writes the new one last, so ``make -j pnr`` keeps the order of a serial
 run. Otherwise it lays out any abstract that is missing.
 
+The CD compensator is 220,621 cells at 8 lanes after synthesis and is laid
+out whole as ``nc_cd_top`` (``CD_PNR_UNITS`` of the Makefile), with its
+sources read from ``rtl/nc_cd_top.f``. The layout holds every unit of the
+block, both transforms of each polarization and the top's tag, flag and epoch
+delay lines, so the frames, bins and banks between its units are timed as
+paths within it rather than as borders. Its ports keep the shared border
+figure of 70 ps, and its APB port and reset a fifth of the period.
+
 Every border between two units of a block is timed from both sides by the
 same two figures, which the SDC gives both units alike. The top is taken to
 bring the clock edge to every unit's clock pin at the same time, so that the

@@ -12,6 +12,9 @@ export VERILOG_FILES = $(sort $(wildcard $(NC_REPO)/rtl/*.sv))
 ifneq ($(filter nc_eq_%,$(DESIGN_NAME)),)
 export VERILOG_FILES = $(addprefix $(NC_REPO)/,$(filter %.sv,$(shell cat $(NC_REPO)/rtl/nc_eq_top.f)))
 endif
+ifneq ($(filter nc_cd_%,$(DESIGN_NAME)),)
+export VERILOG_FILES = $(addprefix $(NC_REPO)/,$(filter %.sv,$(shell cat $(NC_REPO)/rtl/nc_cd_top.f)))
+endif
 export VERILOG_DEFINES = -D NC_LANES=8 -D NC_ASAP7_MACROS
 export SDC_FILE = $(NC_REPO)/syn/nc_top.sdc
 

@@ -84,7 +84,7 @@ duplicates or corrupts data or hangs the block.
 | `make cd-sweep`, `make cd-targets` | the compensator's word-length sweep and its SNR targets, on its models |
 | `make coverage`, `make formal`, `make mutants` | sign-off checks of every block, see `doc/signoff.rst` |
 | `make synth` | full-size synthesis of all three blocks at the slow ASAP7 corner, unit by unit |
-| `make pnr` | layout of Neath-CPR and the equalizer at 8 lanes, unit by unit from one configuration and SDC, one report row per unit |
+| `make pnr` | layout of every block at 8 lanes from one configuration and SDC, Neath-CPR and the equalizer unit by unit and the compensator whole, one report row per layout |
 | `make equiv` | equivalence of each unit's routed netlist with its RTL (`make equiv-UNIT` for one) |
 | `make gls` | the synthesized 8-lane tops of both blocks in gate-level testbenches, from X and against the models (`make gls-nc`, `make gls-eq`) |
 
@@ -451,8 +451,9 @@ the other blocks.
 The compensator is complete and bit-exact to its model, and it is not yet
 released. It passes lint, elaboration, the tests, coverage, the formal proofs
 and the mutants in CI, and its units meet 480 MHz in full-size synthesis
-(`make synth`). Its layout, equivalence, gate-level runs, test plan and a
-chain into the equalizer follow.
+(`make synth`). Its 8-lane top is laid out whole, meets 480 MHz at both
+corners and is proved equal to its RTL (`make pnr`, `make equiv`). Its
+gate-level runs, test plan and a chain into the equalizer follow.
 
 ```
  i_x_smp, i_y_smp, i_valid (256 samples per polarization and clock)
@@ -559,6 +560,36 @@ mutants`), one of them by a test of the saturation counters that was added
 after it survived the first run. The commit rules of the register unit and the
 accounting of the frame unit are proved by k-induction (`make formal`).
 
+### Layout and equivalence
+
+The 8-lane top is 220,621 cells after synthesis, so `make pnr` lays the
+compensator out whole as `nc_cd_top`, from the same `syn/config.mk` and
+`syn/nc_top.sdc` as the other blocks and with its sources read from
+`rtl/nc_cd_top.f`. Every unit is in that one layout: the frame unit, both
+transforms and the multiply of each polarization, the output and register
+units and the top's own tag, flag and epoch delay lines. The frames, bins
+and banks between the units are therefore timed as paths inside it. The
+block's ports keep the shared border figure of 70 ps and half the period, and
+the APB port and the reset a fifth of the period (`doc/signoff.rst`). The
+layout took 8 minutes on three cores and at most 3.3 GB. It routes with no DRC
+violation, the final design rule check finds nothing, and it meets setup and
+hold at both corners at 480 MHz (`make pnr`). Slack is in ps.
+
+| unit | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | final check | unrouted |
+|---|---|---|---|---|---|---|---|---|---|---|
+| nc_cd_top | 251,071 | 33,797.3 | 48.5% | +233.93 | +30.62 | +660.75 | +6.35 | 0 | 0 | 0 |
+
+| unit | border figure (ps) | tree at WC (ps) | tree at BC (ps) | hold buffers | at inputs | at outputs |
+|---|---|---|---|---|---|---|
+| nc_cd_top | 70 | 307 to 368 | 175 to 213 | 10,571 | 9,296 | 20 |
+
+`make equiv` proved the routed netlist equal to the RTL at 8 lanes with no x
+of the RTL taken as a free value.
+
+| unit | cells | result | seconds |
+|---|---|---|---|
+| nc_cd_top | 244,222 | equal | 294 |
+
 ## Known issues
 
 | issue | reason |
@@ -583,7 +614,7 @@ accounting of the frame unit are proved by k-induction (`make formal`).
 | The 16-QAM row of the settings table holds `F` in DD at its value from the last CMA beat, which scatters at `FAVG` 8 (one output held 413 MHz at 13.9 dB with a 200 MHz offset) | DD holds there, with 10.0% wrong decisions against 5.8% with the true phase (`make eq-targets`). |
 | In the chain of the equalizer and Neath-CPR, Neath-CPR's frequency tracker runs on the unconverged equalizer output during CMA and pulls in only about 450 beats after the equalizer opens (`make test`) | Neath-CPR stays at its reset settings in that test. Its frequency drifts to about -1.0 to -1.25 times the offset during CMA and overshoots before it settles, where a clean input pulls in within 296 to 339 beats. Holding the tracker until the equalizer opens would avoid it. In one channel of the model at 8 lanes the tracker locked falsely at about -6.6 times the offset for 2,600 beats, and no 8-lane chain run is in the suite. |
 | The chain test drives the equalizer at an input level of 40 rather than the nominal 48 | At 48 about 0.4% of input samples clip at 9 bits, which leaves about one decision error per 50 beats per polarization in the model at any SNR. |
-| The compensator is not laid out, proved equal after layout or run at gate level, and it has no test plan with cover points and no chain into the equalizer | These follow its first build. Its units were synthesized at full size only (`make synth`). |
+| The compensator is not run at gate level, and it has no test plan with cover points and no chain into the equalizer | These follow its first build. |
 | The random-commit run has 26 commits at 8 lanes but only 6 at 128 lanes (`make test`) | At 128 lanes every change of a delay set rewrites 512 coefficient registers, about 1,000 cycles of APB each, which the run's traffic does not span. The 128-lane run mixes delay sets, unchanged sets and sets with 8 changed bins. |
 | At 8 lanes the model's coefficient function cannot compensate 2,400 ps/nm | The overlap is 16 samples at 8 lanes, and the function's 16-sample taper covers the whole response. The 8-lane tests use 150 ps/nm with a taper of one sample, and the receiver's error-free check at 2,400 ps/nm runs at 128 lanes. |
 | A constant or a pure tone of 32 counts or more saturates the forward transform at 512 points (128 at 32 points), so a constant -256 under the reset set comes out as -16 | The transform keeps four halvings in the forward direction, which leave dispersed QAM at an rms of 64 counts about 18 dB below full scale in its bins. The specification states the usable input, and DC must be removed upstream. |
