@@ -365,17 +365,20 @@ at BC takes hold buffers, and so does an input whose registers are clocked
 well after it at WC. Neath-CPR's figure lies below the earliest outputs of
 its fastest units, so its hold buffers go to the inputs of the units with
 deeper trees, ``nc_window`` most of all. The equalizer's trees are deeper and
-further apart, and its figure puts hold buffers on the outputs of its
-register unit so that fewer go into the inputs of the filter, gradient, tap
-and error units. The tree of every unit is built out to about the border
-figure at WC where it would otherwise be faster (``tools/README.rst``). Each
-unit's settings also give the ideal latency of its core clock before the tree
-is built (``NC_CLOCK_INSERTION``). The flow's hold repair stops at a fifth of
-the unit's instances in each pass. ``nc_metric_settings`` and the
-equalizer's register, gradient, frequency and error units take a second pass
-after clock tree synthesis with no such cap (``syn/hold_repair.tcl``),
-because they need more hold buffers than that at their inputs or, in the
-register unit, at its outputs.
+further apart, and its figure lies after the tree of its register unit so
+that fewer hold buffers go into the inputs of the filter, gradient, tap and
+error units. The register unit makes up the difference at its outputs with
+eight buffers ahead of its tree (``syn/clock_delay.tcl``). On the clock they
+carry the rising edge alone, while a hold buffer on an output is timed on its
+faster edge at BC and its slower one at WC, so the chain costs less setup
+slack at WC for the same hold at BC. The tree of every unit is built out to
+about the border figure at WC where it would otherwise be faster
+(``tools/README.rst``). Each unit's settings also give the ideal latency of
+its core clock before the tree is built (``NC_CLOCK_INSERTION``). The flow's
+hold repair stops at a fifth of the unit's instances in each pass. ``nc_metric_settings`` and the
+equalizer's gradient, frequency and error units take a second pass after
+clock tree synthesis with no such cap (``syn/hold_repair.tcl``), because
+they need more hold buffers than that at their inputs.
 
 The search's ports face only the error unit, whose layout times them through
 the search's timing models, so ``nc_eq_search`` keeps a border figure of its

@@ -22,8 +22,8 @@ export SDC_FILE = $(NC_REPO)/syn/nc_top.sdc
 # two of its units may change (syn/nc_top.sdc). Outputs that leave earlier at
 # BC take hold buffers, and so do inputs whose registers are clocked later at
 # WC. Neath-CPR's figure lies below the earliest outputs of its fastest units.
-# The equalizer's trees are deeper and further apart, and its figure puts hold
-# buffers on the outputs of its register unit so that fewer go into the
+# The equalizer's trees are deeper and further apart, and its figure lies
+# after the tree of its register unit so that fewer hold buffers go into the
 # inputs of the filter, gradient, tap and error units.
 export NC_BORDER_CLOCK = 70
 ifneq ($(filter nc_eq_%,$(DESIGN_NAME)),)

@@ -375,15 +375,14 @@ instance per polarization and most of the unit, is laid out first as a unit
 of its own, and the rest of `nc_eq_err` places both routed searches as macros
 from their abstract and timing models. The frequency estimate `nc_eq_freq` is
 also laid out alone. Every unit routes with no DRC violation and the final
-design rule check finds nothing. Every unit but the register and error units
-meets setup and hold at both corners at 480 MHz (`make pnr`). `nc_eq_csr`
-misses hold at BC by 8.56 ps and `nc_eq_err` misses setup at WC by 127.94 ps,
-both listed among the known issues. Slack is in ps, and the area of
+design rule check finds nothing. Every unit but the error unit meets setup
+and hold at both corners at 480 MHz (`make pnr`). `nc_eq_err` misses setup at
+WC by 127.94 ps, listed among the known issues. Slack is in ps, and the area of
 `nc_eq_err` includes its macros.
 
 | unit | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | final check | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
-| nc_eq_csr | 49,217 | 4,566.5 | 49.8% | +17.53 | +63.33 | +183.66 | -8.56 | 0 | 0 | 0 |
+| nc_eq_csr | 27,493 | 2,786.1 | 30.4% | +31.05 | +39.94 | +241.75 | +16.82 | 0 | 0 | 0 |
 | nc_eq_taps | 190,948 | 19,384.5 | 56.6% | +83.78 | +58.56 | +590.21 | +17.06 | 0 | 0 | 0 |
 | nc_eq_grad (17 macros) | 633,246 | 82,119.7 | 51.0% | +34.26 | +49.31 | +282.57 | +9.92 | 0 | 0 | 0 |
 | nc_eq_fir | 478,999 | 59,414.4 | 50.4% | +148.22 | +50.37 | +513.62 | +16.25 | 0 | 0 | 0 |
@@ -399,7 +398,7 @@ hands on may take four fifths of it.
 
 | unit | border figure (ps) | tree at WC (ps) | tree at BC (ps) | hold buffers | at inputs | at outputs |
 |---|---|---|---|---|---|---|
-| nc_eq_csr | 250 | 214 to 257 | 116 to 135 | 24,446 | 945 | 23,429 |
+| nc_eq_csr | 250 | 396 to 482 | 214 to 241 | 2,529 | 2,193 | 30 |
 | nc_eq_taps | 250 | 278 to 330 | 166 to 194 | 27,033 | 12,851 | 12,997 |
 | nc_eq_grad | 250 | 286 to 656 | 168 to 391 | 21,553 | 17,935 | 0 |
 | nc_eq_fir | 250 | 416 to 482 | 238 to 284 | 17,143 | 17,129 | 0 |
@@ -415,7 +414,7 @@ runs limited to 8 and 9 GB ran out of memory.
 
 | unit | cells | result | seconds |
 |---|---|---|---|
-| nc_eq_csr | 47,975 | equal | 8 |
+| nc_eq_csr | 26,251 | equal | 11 |
 | nc_eq_taps | 187,174 | equal | 55 |
 | nc_eq_grad | 618,986 | equal | 336 |
 | nc_eq_fir | 468,174 | equal | 272 |
@@ -602,10 +601,9 @@ of the RTL taken as a free value.
 | The random-commit test counts slips far from a switch instead of failing on them | At 20 dB, epochs drawn with N = 3 and pMAP slip on their own (6 in 52 commits, also in the model with no commit). Slips within 159 symbols of a switch fail the test. |
 | OpenROAD's own design rule check, run as DEF on the final layouts of an earlier round of `make pnr`, reported 503 items in seven units where the flow's check of the same layouts reported none, and it has not been run on the present layouts | Corner spacing items on M2 and M3 (129) come from its reading of the corner rule as the larger axis gap, and the min-width items (3) are routing patches that overlap a wider wire end, so neither is a violation (`doc/signoff.rst`). Corner spacing items on M4 and M6 (6) and end-of-line, keep-out and spacing items on M1 to M4 (365, nearly all between shapes of one net) have not been explained, although the platform's KLayout deck flags none of the places of OpenROAD's items in `nc_fot`. `nc_window` was not checked this way, because the machine ran out of memory when the check had reached 11 GB. |
 | The platform's KLayout deck, run on an earlier layout of `nc_fot` alone, flagged 82 items of M4 and M5 tip-to-tip and parallel-run rules (M4.S.3, M4.S.5, M5.S.5) and items within the standard cells | The LEF that the router follows does not carry these rules, and the deck is not part of `make pnr` (29 minutes on one core for `nc_fot`). The items have not been analysed. |
-| `nc_eq_csr` misses hold at BC by 8.56 ps on the bank output `o_banks[49]`, 107 endpoints in all (`make pnr`) | The bank outputs must not change before 260 ps at BC and must have settled by 585 ps at WC, while the unit's tree comes out at 116 to 135 ps at BC and 214 to 257 ps at WC, so their hold buffers leave 17.53 ps of setup slack at WC and the repair stops short. Five layouts were made: hold repaired with 0, 20 and 40 ps in hand left -11.69, -4.72 and -5.10 ps under earlier budgets of the SDC (the first two before the banks had a settle time of their own), 80 ps stopped the repair at its buffer cap, and the present SDC with 40 ps left -8.56 ps. A later settle time for the banks, such as 0.35 of the period, would widen the window and has not been run. |
 | `nc_eq_err` misses setup at WC by 127.94 ps, from the bank input `i_banks[189]` through 51 hold buffers and the square of the grid step into `grid_sq_r` (`make pnr`) | The unit's tree is built out to the searches' own insertion and clocks its registers from 141 to 880 ps at WC, so a bank bit that may change from 250 ps on needs about 600 ps of hold delay into its late registers, and the hold repair put its buffers where they also lengthen the long paths of the square. Four layouts were made as the SDC gained its border kinds: -247.18 ps with every border at half the period, about -94 ps at global routing with the banks and the frequency at their own times (stopped there), -87.74 ps with the error power and errors as well, on the reset, and -127.94 ps once the reset kept a fifth of the period. A layout of the unit whose tree is not built out to the searches, so that the hold delay moves to the searches' inputs, has not been tried. |
 | Every border is covered on the assumption that the top brings the clock edge to the clock pin of every unit at the same time, with 20 ps of hold and 80 ps of setup for the wires and the skew between units | No top with the laid-out units placed in it has been built or timed. |
-| The units with deep clock trees carry many hold buffers at their inputs, `nc_window` 67,376 (16% of its cells), `nc_metric_settings` 15,783 and the equalizer's filter, gradient and error units 16,000 to 18,000 each, and the equalizer's register and tap units carry 23,429 and 12,997 at their outputs (`make pnr`) | One border figure serves both corners and every unit. An input into registers that the unit's tree clocks late at WC needs the whole difference as delay, and an output that leaves early at BC likewise. A top whose tree gave each unit its clock earlier by the unit's own insertion would remove most of them, and budgets would then be drawn from each unit's tree. |
+| The units with deep clock trees carry many hold buffers at their inputs, `nc_window` 67,376 (16% of its cells), `nc_metric_settings` 15,783 and the equalizer's filter, gradient and error units 16,000 to 18,000 each, and the equalizer's tap unit carries 12,997 at its outputs (`make pnr`) | One border figure serves both corners and every unit. An input into registers that the unit's tree clocks late at WC needs the whole difference as delay, and an output that leaves early at BC likewise. A top whose tree gave each unit its clock earlier by the unit's own insertion would remove most of them, and budgets would then be drawn from each unit's tree. |
 | `nc_eq_search` was laid out before the reset had a budget of its own, and `nc_eq_err` places the abstract and timing models of that layout (`make pnr`) | The reset then had to settle by half the period, so the search's check was stricter than the present SDC's fifth of the period on that port and the same on every other port. Its proof needs 19 GB, and it was not laid out again. |
 | 256-QAM with a 200 MHz offset and the reset (16-QAM) step sizes gives 62.1 and 54.5% wrong DD decisions, against 46.8 and 23.7% with its own settings (`make eq-targets`, printed row) | The reset values suit 16-QAM, and software writes the row of the specification's settings table for another format. With an adaptation delay of 39 cycles this row lost DD at 25.4 dB; with the present 42 it holds on the same seed. |
 | The share of wrong DD decisions with a 200 MHz offset is well above that of a slicer given the true phase at 64- and 256-QAM (`make eq-targets`) | At the SNR of a BER of 1e-2, 27.3% against 16.3% at 64-QAM and 46.8% against 29.0% at 256-QAM, with an rms phase error of the carrier search of 9.5 and 13.9 degrees. Its window is at most 15 lanes over 30 search lanes, and the fourth-power frequency estimate was off by up to 75 MHz at 256-QAM. A wider search (a 4-bit `CAR_N` and 46 search lanes) would change the RTL and has not been made. Holding `F` in DD did not help 256-QAM. |
