@@ -212,8 +212,24 @@ synth:
 
 # One unit at a time, because the 8-lane top is far larger than the flow can
 # place here. The metric is laid out as its settings unit, its lane and its cell.
-pnr: $(addprefix pnr-,$(PNR_UNITS))
-	@$(PYTHON) syn/pnr_report.py $(PNR_DIR) $(PNR_UNITS)
+# Every unit's folder is cleared first and -k keeps the others running after
+# a unit fails, so that the report and the proofs cover every unit and read
+# nothing of an earlier run. A unit of the block lists that is left out of
+# PNR_UNITS, or a block with no unit in it, fails the target.
+PNR_ALL_UNITS = $(NC_PNR_UNITS) $(EQ_PNR_UNITS) $(CD_PNR_UNITS)
+PNR_LEFT_OUT = $(strip $(filter-out $(PNR_UNITS),$(PNR_ALL_UNITS)) \
+  $(if $(wildcard $(EQ_FILELIST)),$(if $(filter nc_eq_%,$(PNR_UNITS)),,$(EQ_TOP))) \
+  $(if $(wildcard $(CD_FILELIST)),$(if $(filter nc_cd_%,$(PNR_UNITS)),,$(CD_TOP))))
+
+pnr:
+	@$(if $(strip $(PNR_UNITS)),,echo "pnr: no units in PNR_UNITS"; exit 1;) \
+	status=0; \
+	rm -rf $(addprefix $(PNR_DIR)/,$(PNR_UNITS)); \
+	$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
+	$(PYTHON) syn/pnr_report.py $(PNR_DIR) $(PNR_UNITS) || status=1; \
+	$(MAKE) --no-print-directory equiv || status=1; \
+	$(if $(PNR_LEFT_OUT),echo "pnr: not laid out: $(PNR_LEFT_OUT)"; status=1;) \
+	exit $$status
 
 pnr-report:
 	@$(PYTHON) syn/pnr_report.py $(PNR_DIR) $(PNR_UNITS)
@@ -231,6 +247,7 @@ pnr_macro_deps = $(foreach macro,$(PNR_MACROS_$(1)),\
   $(if $(call pnr_macro_laid,$(macro)),pnr-$(macro),$(call PNR_ABSTRACT,$(macro)).lef))
 $(foreach unit,$(PNR_UNITS),$(if $(PNR_MACROS_$(unit)),$(eval pnr-$(unit): $(call pnr_macro_deps,$(unit)))))
 
+pnr-%: SYNTH_THREADS = $(PNR_JOBS)
 pnr-%:
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
 	@SYNTH_STAGES=$(abspath $(PNR_DIR))/$*/stages SYNTH_BLACKBOX="$(PNR_MACROS_$*)" \

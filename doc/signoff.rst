@@ -401,6 +401,17 @@ table with the border figure, the tree and the hold buffers at the
 ports, and the rule and layer of every item of the final check. A missing
 report, section or figure, a line it cannot parse, or a count of items that
 differs from the check's own, fails the target, as does a unit that misses.
+A unit also misses on a router antenna violation, on a corner with no timed
+path, on a net of two or more pins that the final parasitics leave out, on a
+port without both a minimum and a maximum delay on both edges, on a timing
+exception in its final constraints, and on a layout made under another copy
+of ``syn/nc_top.sdc``.
+
+``make pnr`` clears the folders of all its units first and carries on past a
+unit whose flow fails, so that the report covers every unit and reads nothing
+of an earlier run. It then runs ``make equiv`` on every routed netlist, and it
+fails if any unit misses, any proof fails, or a unit of the three blocks'
+lists is left out of ``PNR_UNITS``.
 
 The final check finds nothing in the layouts that the README reports.
 OpenROAD's own ``check_drc``, run on the same layouts as DEF, reports items

@@ -5,14 +5,20 @@ foreach corner $::env(CORNERS) {
   utl::metric_float "timing__hold__ws__corner:$corner" [worst_slack -min -corner $corner]
 }
 
-# signal nets with two or more pins and no wire
+# signal nets with two or more pins, and those of them with no wire
+set connected 0
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
   set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
-  if {![$net isSpecial] && $pins > 1 && [$net getWire] eq "NULL"} {
+  if {[$net isSpecial] || $pins < 2} {
+    continue
+  }
+  incr connected
+  if {[$net getWire] eq "NULL"} {
     incr unrouted
   }
 }
+utl::metric_int "route__net__connected" $connected
 utl::metric_int "route__net__unrouted" $unrouted
 
 # clock tree insertion of each corner, earliest and latest register

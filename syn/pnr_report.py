@@ -18,6 +18,20 @@ DRC_DETAIL = re.compile(r"^\s+(srcs|congestion information|comment):")
 PORT_LATENCY = re.compile(
     r"^set_clock_latency -source (\S+) \[get_clocks \{?io_clk\}?\]$", re.MULTILINE
 )
+PROJECT_SDC = Path(__file__).with_name("nc_top.sdc")
+CLOCK_PERIOD = re.compile(r"^set clock_period (\S+)$", re.MULTILINE)
+CREATE_CLOCK = re.compile(r"^create_clock -name (\S+) -period (\S+)(.*)$", re.MULTILINE)
+GET_PORTS = re.compile(r"\[get_ports (?:\{([^}]*)\}|(\S+?))\]")
+PORT_DELAY = re.compile(r"^set_(input|output)_delay (.*)$", re.MULTILINE)
+EXCEPTION = re.compile(
+    r"^(set_(false_path|multicycle_path|max_delay|min_delay|disable_timing|case_analysis"
+    r"|clock_groups))\b",
+    re.MULTILINE,
+)
+PORT_WORD = re.compile(r"^\s*(input|output|inout)\b")
+PORT_DECLARATION = re.compile(
+    r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?([^\s,;]+)\s*;\s*$"
+)
 
 
 class ReportError(Exception):
@@ -27,6 +41,14 @@ class ReportError(Exception):
 def read(path):
     try:
         return path.read_text()
+    except OSError as error:
+        raise ReportError(f"cannot read {path}: {error.strerror}") from None
+
+
+def lines(path):
+    try:
+        with open(path) as text:
+            yield from text
     except OSError as error:
         raise ReportError(f"cannot read {path}: {error.strerror}") from None
 
@@ -90,7 +112,9 @@ def unit_row(pnr_dir, unit):
 
     # router violations
     path = logs / "5_2_route.json"
-    row["drc"] = number(metrics(path), "detailedroute__route__drc_errors", path)
+    route = metrics(path)
+    row["drc"] = number(route, "detailedroute__route__drc_errors", path)
+    row["antennas"] = number(route, "detailedroute__antenna__violating__nets", path)
     drc_report = reports / "5_route_drc.rpt"
     if bool(read(drc_report).strip()) != (row["drc"] > 0):
         raise ReportError(f"{drc_report}: disagrees with {row['drc']} violations in {path}")
@@ -119,7 +143,128 @@ def unit_row(pnr_dir, unit):
     # design rule check of the final layout
     count = number(finish, "finish__drc__final__count", path)
     row["final drc"] = final_drc(reports / "6_final_drc.rpt", count)
+
+    # slack of timed paths under the project's constraints
+    results = top / "results" / PLATFORM / unit / "base"
+    period = check_constraints(results, unit)
+    for name in [f"{corner} {check}" for corner in CORNERS for check in ("setup", "hold")]:
+        if abs(row[name]) >= period:
+            raise ReportError(f"{path}: no path timed for {name} (slack {row[name]})")
+
+    # parasitics of every net with two or more pins
+    connected = number(finish, "finish__route__net__connected", path)
+    annotated = spef_nets(results / "6_final.spef")
+    if annotated != connected:
+        raise ReportError(
+            f"{results / '6_final.spef'}: {annotated} nets of two or more pins, "
+            f"the layout has {connected}"
+        )
     return row
+
+
+def check_constraints(results, unit):
+    """Clock, port delays and exceptions of the final timing; returns the period."""
+    project = read(PROJECT_SDC)
+    layout_sdc = results / "1_2_yosys.sdc"
+    if read(layout_sdc) != project:
+        raise ReportError(f"{layout_sdc}: the layout was made under another {PROJECT_SDC.name}")
+    match = CLOCK_PERIOD.search(project)
+    if not match:
+        raise ReportError(f"{PROJECT_SDC}: no clock period")
+    period = figure(match.group(1), PROJECT_SDC)
+
+    path = results / "6_final.sdc"
+    sdc = read(path).replace("\\\n", " ")
+    clocks = {}
+    clock_ports = set()
+    for name, value, rest in CREATE_CLOCK.findall(sdc):
+        clocks[name] = figure(value, path)
+        clock_ports.update(port_names(rest))
+    if clocks.get("core_clk") != period or clocks.get("io_clk") != period:
+        raise ReportError(f"{path}: clocks {clocks}, not both at {period}")
+    exception = EXCEPTION.search(sdc)
+    if exception:
+        raise ReportError(f"{path}: {exception.group(1)} in the final constraints")
+
+    # both bounds, both edges, on a clock, for every port
+    given = {}
+    for direction, text in PORT_DELAY.findall(sdc):
+        words = text.split()
+        if "-clock" not in words:
+            raise ReportError(f"{path}: a port delay on no clock")
+        bounds = [bound for bound in ("min", "max") if f"-{bound}" in words] or ["min", "max"]
+        edges = [edge for edge in ("rise", "fall") if f"-{edge}" in words] or ["rise", "fall"]
+        for port in port_names(text):
+            given.setdefault((direction, port), set()).update(
+                (bound, edge) for bound in bounds for edge in edges
+            )
+    missing = []
+    for direction, port in netlist_ports(results / "6_final.v", unit):
+        if port in clock_ports:
+            continue
+        for side in ("input", "output") if direction == "inout" else (direction,):
+            if len(given.get((side, port), ())) < 4:
+                missing.append(f"{port} ({side})")
+    if missing:
+        raise ReportError(
+            f"{path}: no min or no max delay on {', '.join(missing[:3])}"
+            + (f" and {len(missing) - 3} more" if len(missing) > 3 else "")
+        )
+    return period
+
+
+def figure(text, path):
+    try:
+        return float(text)
+    except ValueError:
+        raise ReportError(f"{path}: cannot parse '{text}'") from None
+
+
+def port_names(text):
+    names = []
+    for braced, bare in GET_PORTS.findall(text):
+        names += (braced or bare).split()
+    return names
+
+
+def netlist_ports(path, unit):
+    """Direction and bit name of every port of the unit's module."""
+    ports = []
+    inside = False
+    for line_number, line in enumerate(lines(path), 1):
+        if not inside:
+            inside = line.startswith((f"module {unit} ", f"module {unit}("))
+            continue
+        if line.startswith("endmodule"):
+            break
+        if not PORT_WORD.match(line):
+            continue
+        match = PORT_DECLARATION.match(line)
+        if not match:
+            raise ReportError(f"{path}:{line_number}: cannot parse '{line.strip()}'")
+        direction, high, low, name = match.groups()
+        if high is None:
+            ports.append((direction, name))
+        else:
+            step = 1 if int(high) >= int(low) else -1
+            for bit in range(int(low), int(high) + step, step):
+                ports.append((direction, f"{name}[{bit}]"))
+    if not ports:
+        raise ReportError(f"{path}: no ports of module {unit}")
+    return ports
+
+
+def spef_nets(path):
+    """Nets of the extracted parasitics that reach two or more pins."""
+    nets = 0
+    pins = None
+    for line in lines(path):
+        if line.startswith("*D_NET"):
+            nets += pins is not None and pins > 1
+            pins = 0
+        elif pins is not None and line.startswith(("*I ", "*P ")):
+            pins += 1
+    return nets + (pins is not None and pins > 1)
 
 
 def final_drc(report, count):
@@ -145,7 +290,7 @@ def final_drc(report, count):
 
 def misses(row):
     found = [name for name in row if name.endswith(("setup", "hold")) and row[name] < 0]
-    found += [name for name in ("drc", "unrouted") if row[name] > 0]
+    found += [name for name in ("drc", "antennas", "unrouted") if row[name] > 0]
     if row["final drc"]:
         found.append("final drc")
     return found
