@@ -13,7 +13,7 @@ module nc_fot
     output logic        [LANES-1:0][  MAG_W-1:0] o_mag,
     output logic        [LANES-1:0][ANGLE_W-1:0] o_angle,
     output logic        [NCO_W-1:0]              o_ph,
-    output logic        [NCO_W-1:0]              o_freq,
+    output logic        [NCO_W-1:0]              o_nco_freq,
     output logic        [NCO_W-1:0]              o_freq_status
 );
 
@@ -219,9 +219,9 @@ module nc_fot
   end
 
   always_ff @(posedge i_clk) begin
-    o_mag  <= mag_r;
-    o_ph   <= ph_r;
-    o_freq <= freq_r;
+    o_mag      <= mag_r;
+    o_ph       <= ph_r;
+    o_nco_freq <= freq_r;
   end
 
   always_ff @(posedge i_clk) begin

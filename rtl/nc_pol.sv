@@ -68,7 +68,7 @@ module nc_pol
       .o_mag        (fot_mag),
       .o_angle      (fot_angle),
       .o_ph         (fot_ph),
-      .o_freq       (fot_freq),
+      .o_nco_freq   (fot_freq),
       .o_freq_status(o_freq)
   );
 
