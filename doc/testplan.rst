@@ -505,6 +505,17 @@ Commits and registers
        ``test_eq_corner.test_refusals_under_traffic``
      - ``c_commit_refused``, ``c_commit_refused_last``,
        ``c_commit_after_hold``
+   * - the bank that each beat uses and the cycle from which a committed
+       or staged value acts, in commits that change every field under
+       full-rate and gapped traffic with staging writes two cycles before
+       and after them, commits refused at ``COMMIT_HOLD - 1`` and accepted
+       at ``COMMIT_HOLD`` with the idle bank rewritten at once, back-to-back
+       commits that toggle the mode, the grid step and the error shift, and
+       switches on a beat and in gaps of every placement
+     - ``test_eq_banks`` (every test)
+     - none, each test replays the model with the beats next to each switch
+       on the other bank, whole and field by field, and requires that the
+       ports show the difference
    * - unmapped and misaligned addresses, writes to read-only registers and
        reserved codes
      - ``test_eq_registers.test_access_types``,
