@@ -307,9 +307,13 @@ its core (``syn/place_macros.tcl``, with its own power grid in
 ``syn/pdn_macros.tcl``). The rest of the unit, with its two frequency
 estimates and the five register files of its delay line, is placed in the
 rows below, where every port lies. The frequency estimate ``nc_eq_freq`` is
-also laid out as a unit of its own. The clock tree of the error unit is built
-out to the searches' own insertion, which their models give, so its registers
-sit about 650 ps after the searches' clock pins at WC. ``make equiv`` compares
+also laid out as a unit of its own. The clock tree of the error unit leaves
+the searches' own insertion, which their models give, out of its balance
+(``-no_insertion_delay`` in ``CTS_ARGS``), so its registers are clocked about
+as early as those of a unit without macros, and the searches' registers
+later. The hold delay that the border figure asks for is then placed on the
+searches' inputs, where their models leave room for it, and not on the bank
+inputs that also feed the square of the grid step. ``make equiv`` compares
 each search at its pins as a cell of its timing model, as it does the
 register files, and proves the search against its own RTL in a separate run.
 A unit that places macros waits for the whole layout of each macro that the

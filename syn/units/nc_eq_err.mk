@@ -23,6 +23,14 @@ export HOLD_SLACK_MARGIN = 10
 # ideal clock latency until the tree is built
 export NC_CLOCK_INSERTION = 400
 
+# The tree leaves the searches' own insertion out of its balance, so the
+# unit's registers are clocked early, as in a unit without macros. Built out
+# to the searches, it spread them from 180 to 960 ps at WC, and the hold delay
+# of the bank inputs for the late registers then also lengthened the square of
+# the grid step into the early ones. The hold delay goes to the searches'
+# inputs instead, where their models leave room for it.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+
 # Hold at the border figure takes more buffers than the flow's own repair
 # places, so a second pass follows clock tree synthesis.
 export POST_CTS_TCL = $(NC_REPO)/syn/hold_repair.tcl
