@@ -429,6 +429,88 @@ them sound.
      - Given once, as ``m = acc >> t`` with its definition of ``t``.
      - the specification, "Frequency estimate"
 
+Findings on the error unit's bank reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 8-lane layout of the error unit missed setup on a path from a bank input
+through its hold buffers and the square of the grid step. The bank reads of
+the error stages were therefore moved so that every input port of the unit
+reaches its registers through a select at most. The changed section was
+reviewed before the RTL by one reviewer who had only the requirements and the
+specification. The reviewer worked commits between beats, a refused commit, a
+commit in a gap and the first beat after reset through the new read cycles,
+and found them all inside the bank's window and the latency unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A copy selected two or more cycles before its last use and held in one
+       register is overwritten by the next beat. With ``ZSH`` changed from 5
+       to 3 between two back-to-back beats, the first would be shifted by 3
+       after adding 16.
+     - medium
+     - Every selected field, and every value formed from it, moves down the
+       pipeline with its beat up to its last use, and the specification says
+       so.
+     - ``test_eq_err.test_alternate_banks``,
+       ``test_eq_err.test_random_settings_and_gaps``
+   * - The mode was said to be registered in ``e + 29``, too late for the
+       choice of ``p - R2`` or ``p - q_r * G^2`` in that cycle.
+     - medium
+     - That choice has its own copy of ``MODE``, selected in ``e + 28``. A
+       table gives the select cycle and first use of each field.
+     - ``test_eq_err.test_every_mode_and_format``,
+       ``test_eq_err.test_alternate_banks``
+   * - "The other inputs" took in ``dd``, which enters ``e_raw`` unregistered
+       from the search.
+     - medium
+     - The rule covers the unit's input ports, which the specification lists.
+       ``dd`` is an internal path of the unit.
+     - the specification, "Error unit pipeline"
+   * - It was unclear whether the search, which forms products of ``G`` from
+       the bank, falls under the rule.
+     - medium
+     - The search is a layout partition of its own outside the rule and keeps
+       its reads one cycle ahead of use.
+     - the specification, "Error unit pipeline"
+   * - The list of registered nets still gave the error stages' fields as
+       read one cycle ahead, the thresholds had no cycle, and "product, shift
+       or choice" left out subtractions and compares.
+     - low
+     - The fields left the list and are given once, in the table, with the
+       thresholds in ``e + 27``, and the rule names any logic.
+     - the specification, "Error unit pipeline"
+   * - The new text did not say which bank an early read selects, so a read
+       of the active bank would give a beat of ``W`` the new ``ZSH``.
+     - low
+     - The beat's tag, which enters with it in ``e + 8``, selects the bank of
+       every read.
+     - ``test_eq_err.test_alternate_banks``
+   * - If the EPM clear acted at the end of its access cycle, it would be
+       decoded from the register port into the monitor.
+     - low
+     - None needed. It is decoded in the register unit and enters the monitor
+       of the error unit through its clear select, which the rule allows, at
+       the end of its access cycle as before.
+     - ``test_eq_meets.test_clear_meets_count``
+   * - A rounding constant formed as ``1 << (s - 1)`` gives ``1 << 15`` for a
+       shift of 0, and no test used ``ZSH = 0``.
+     - low
+     - Both constants are zero for a shift of 0, and a test runs ``ZSH`` and
+       ``ERRSH`` of 0 in every mode.
+     - ``test_eq_err.test_alternate_banks``
+   * - A reset of the register port alone would reload the banks under beats
+       in flight.
+     - not a fault
+     - The block has one reset, and it clears the valid bits of the pipeline,
+       so a beat in flight across it never leaves.
+     - ``test_eq_err.test_reset_mid_traffic``, ``test_eq_reset``
+
 CD compensator
 --------------
 

@@ -463,15 +463,47 @@ wire crosses the unit within a stage:
   four test phase products.
 - The slicer edges and points of the search and the grid step of the decision
   are copied into every lane that reads them, in the cycle before their use,
-  from the bank of the beat that will use them. The mode, error shift,
-  rounding constant, ring format and ``R2`` of the error stages and ``FAVG``
-  and ``FHOLD`` of the averaging register are registered one cycle ahead of
-  their use in the same way.
+  from the bank of the beat that will use them.
 - The index of each quarter-wave lookup is registered once for each of the
   four banks of the table.
 - The addresses of the delay line that holds the adaptation lanes are
   registered copies of its pointer, and its read data are registered before
   the power ``p`` is formed.
+
+The input ports of the error unit come from other units of the block and may
+change early in the cycle, so the layout gives each of them a long hold delay
+on its input net. To keep that delay out of the unit's logic, every input port
+reaches the unit's own registers through a select at most, and any other logic
+on a bank field starts from a register. The symbols enter the delay line and
+the input registers of the frequency estimates, the valid bit and the bank tag
+enter the beat's tag registers, and the ``F`` write and the EPM clear enter
+``F`` and ``EPM`` through the selects by which they win over an update.
+
+A bank field is selected from the bank of the beat by the beat's tag, which
+enters with the beat in cycle ``e + 8`` and moves down the pipeline with it.
+Each selected field, and each value formed from it, also moves down the
+pipeline with its beat, one stage a cycle, up to its last use, so that two
+beats of different banks never share a copy. Outside the search and the
+averaging register, whose ``FAVG`` and ``FHOLD`` are taken as given above, the
+table gives the cycle at whose end each field is selected and the first use of
+the copy. All of these cycles lie in ``e + 1 .. e + TAP_WRITE``.
+
+================================  =========  =============================================================
+field                             ``e +``    first use
+================================  =========  =============================================================
+``ZSH``                           8          rounding constant of ``z`` in ``e + 9``
+``G``                             25         ``G^2`` in ``e + 26``
+``FORMAT``                        26         thresholds ``(q_i + q_(i+1))/2 * G^2`` in ``e + 27``
+``FORMAT`` and ``R2``             27         ``q_r * G^2`` and ``p - R2`` in ``e + 28``
+``MODE``                          28         choice of ``p - R2`` or ``p - q_r * G^2`` in ``e + 29``
+``MODE`` and the three ``ERRSH``  29         ``ERRSH`` of the mode and its rounding constant in ``e + 30``
+``MODE``                          30         choice of ``e_raw`` in ``e + 31``
+================================  =========  =============================================================
+
+The carrier search is a layout partition of its own, with budgets of its own,
+and is outside this rule. It takes the unit's bank, tag, valid and symbol
+inputs directly and reads its bank fields one cycle ahead of their use, as in
+the list above. Its output ``dd`` is an internal path of the error unit.
 
 The last two argmin levels compare the four remaining sums in all six pairs
 at once, and the lowest index among the least sums wins, as in the tree.

@@ -425,6 +425,12 @@ Adaptation
        ``test_eq_corner.test_dd_formats``,
        ``test_eq_err.test_every_mode_and_format``
      - ``cg_update.cp_format``, ``cg_update.x_mode_format``
+   * - beats of two banks in alternate cycles that differ in every field the
+       error stages and the frequency estimate read, with ``ZSH`` and
+       ``ERRSH`` of 0 and error shifts whose rounding constant lies in the
+       upper half of the sum
+     - ``test_eq_err.test_alternate_banks``
+     - none, the error unit's testbench binds no cover points
    * - carrier search window ``N`` = 0 and 7 in DD
      - ``test_eq_corner.test_dd_formats``,
        ``test_eq_err.test_random_settings_and_gaps``

@@ -108,7 +108,7 @@ module nc_eq_err
   adapt_t                                                  y_q_r           [ DELAY_STAGE:DD_STAGE];
 
   // per-beat ring tables
-  logic        [      GRID_W-1:0]                          grid;
+  logic        [      GRID_W-1:0]                          grid_r;
   eq_format_e                                              threshold_fmt_r;
   logic        [   SQ_GRID_W-1:0]                          grid_sq_r       [DELAY_STAGE:POW_STAGE];
   scale_t                                                  threshold_r     [           THRESHOLDS];
@@ -119,10 +119,10 @@ module nc_eq_err
   logic        [        R2_W-1:0]                          radius_sq_r;
   eq_mode_e                                                ring_mode_r;
   eq_mode_e                                                raw_mode_r;
-  eq_mode_e                                                round_mode;
-  logic        [     SHIFT_W-1:0]                          errsh_cma;
-  logic        [     SHIFT_W-1:0]                          errsh_rde;
-  logic        [     SHIFT_W-1:0]                          errsh_dd;
+  eq_mode_e                                                round_mode_r;
+  logic        [     SHIFT_W-1:0]                          errsh_cma_r;
+  logic        [     SHIFT_W-1:0]                          errsh_rde_r;
+  logic        [     SHIFT_W-1:0]                          errsh_dd_r;
   logic        [     SHIFT_W-1:0]                          round_shift;
   logic signed [     ROUND_W-1:0]                          round_half;
   logic signed [     ROUND_W-1:0]                          round_half_r    [                    2];
@@ -189,12 +189,13 @@ module nc_eq_err
     end
   end
 
-  // squared grid step, then ring thresholds and radii
-  assign grid = i_banks[bank_r[DELAY_STAGE-1]].grid;
-
+  // Bank fields are registered before any logic reads them, because the bank
+  // inputs carry the border's hold delay. The grid step is therefore taken a
+  // stage ahead of its square, and the ring thresholds and radii follow.
   always_ff @(posedge i_clk) begin
+    grid_r <= i_banks[bank_r[DELAY_STAGE-2]].grid;
     threshold_fmt_r <= i_banks[bank_r[DELAY_STAGE-1]].fmt;
-    grid_sq_r[DELAY_STAGE] <= SQ_GRID_W'(grid * grid);
+    grid_sq_r[DELAY_STAGE] <= SQ_GRID_W'(grid_r * grid_r);
     for (int stage = DELAY_STAGE + 1; stage <= POW_STAGE; stage++) begin
       grid_sq_r[stage] <= grid_sq_r[stage-1];
     end
@@ -217,21 +218,24 @@ module nc_eq_err
     end
   end
 
-  // bank fields of each error stage, registered one cycle ahead of their use
-  assign round_mode = i_banks[bank_r[DD_STAGE-1]].mode;
-  assign errsh_cma  = i_banks[bank_r[DD_STAGE-1]].errsh_cma;
-  assign errsh_rde  = i_banks[bank_r[DD_STAGE-1]].errsh_rde;
-  assign errsh_dd   = i_banks[bank_r[DD_STAGE-1]].errsh_dd;
+  // mode and error shifts, two cycles ahead of the rounding
+  always_ff @(posedge i_clk) begin
+    round_mode_r <= i_banks[bank_r[DD_STAGE-2]].mode;
+    errsh_cma_r  <= i_banks[bank_r[DD_STAGE-2]].errsh_cma;
+    errsh_rde_r  <= i_banks[bank_r[DD_STAGE-2]].errsh_rde;
+    errsh_dd_r   <= i_banks[bank_r[DD_STAGE-2]].errsh_dd;
+  end
 
   always_comb begin
-    case (round_mode)
-      MODE_CMA: round_shift = errsh_cma;
-      MODE_RDE: round_shift = errsh_rde;
-      default:  round_shift = errsh_dd;
+    case (round_mode_r)
+      MODE_CMA: round_shift = errsh_cma_r;
+      MODE_RDE: round_shift = errsh_rde_r;
+      default:  round_shift = errsh_dd_r;
     endcase
     round_half = (round_shift == '0) ? '0 : ROUND_W'(1) <<< (round_shift - 1'b1);
   end
 
+  // other bank fields and the rounding by stage
   always_ff @(posedge i_clk) begin
     radius_fmt_r <= i_banks[bank_r[POW_STAGE-1]].fmt;
     radius_sq_r <= i_banks[bank_r[POW_STAGE-1]].r2;

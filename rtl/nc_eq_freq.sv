@@ -126,9 +126,7 @@ module nc_eq_freq
   // fourth power by lane
   logic signed [    SYM_W-1:0] sym_i_r      [          SEARCH_LANES];
   logic signed [    SYM_W-1:0] sym_q_r      [          SEARCH_LANES];
-  logic        [    ZSH_W-1:0] zsh;
   logic signed [Z_ROUND_W-1:0] z_half;
-  logic signed [Z_ROUND_W-1:0] z_half_r;
   logic        [    ZSH_W-1:0] zsh_r        [                     2];
   logic signed [Z_ROUND_W-1:0] z_round_i_r  [                 DIFFS];
   logic signed [Z_ROUND_W-1:0] z_round_q_r  [                 DIFFS];
@@ -192,19 +190,19 @@ module nc_eq_freq
   logic        [   FREQ_W-1:0] freq_nxt;
   logic        [   FREQ_W-1:0] freq_r;
 
-  // input symbols, and the scaling of the beat with its rounding constant
-  assign zsh    = i_banks[i_bank].zsh;
-  assign z_half = (zsh == '0) ? '0 : Z_ROUND_W'(1) <<< (zsh - 1'b1);
-
+  // input symbols and the scaling of the beat
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < SEARCH_LANES; lane++) begin
       sym_i_r[lane] <= i_sym_i[lane];
       sym_q_r[lane] <= i_sym_q[lane];
     end
-    z_half_r <= z_half;
-    zsh_r[0] <= zsh;
+    zsh_r[0] <= i_banks[i_bank].zsh;
     zsh_r[1] <= zsh_r[0];
   end
+
+  // The rounding constant is decoded from the registered shift beside the
+  // products, to keep the bank input's hold delay out of the decode.
+  assign z_half = (zsh_r[0] == '0) ? '0 : Z_ROUND_W'(1) <<< (zsh_r[0] - 1'b1);
 
   // differential fourth power per lane pair
   for (genvar lane = 0; lane < DIFFS; lane++) begin : g_lane
@@ -228,8 +226,8 @@ module nc_eq_freq
 
     // products and the rounding constant in one sum
     always_ff @(posedge i_clk) begin
-      z_round_i_r[lane] <= Z_ROUND_W'(cur_i * prev_i) + Z_ROUND_W'(cur_q * prev_q) + z_half_r;
-      z_round_q_r[lane] <= Z_ROUND_W'(cur_q * prev_i) - Z_ROUND_W'(cur_i * prev_q) + z_half_r;
+      z_round_i_r[lane] <= Z_ROUND_W'(cur_i * prev_i) + Z_ROUND_W'(cur_q * prev_q) + z_half;
+      z_round_q_r[lane] <= Z_ROUND_W'(cur_q * prev_i) - Z_ROUND_W'(cur_i * prev_q) + z_half;
     end
 
     // shift and saturation to z1

@@ -1,7 +1,7 @@
 import cocotb
 import numpy as np
 
-from eq_err_env import FREQ_WRITE, Harness, Source, random_bank, swap_bank, traffic
+from eq_err_env import BANK_LEAD, FREQ_WRITE, Harness, Source, random_bank, swap_bank, traffic
 from eqmodel.regs import Bank
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
@@ -96,5 +96,34 @@ async def test_reset_mid_traffic(dut):
     harness.last_use = [-1000, -1000]
     harness.bank_changed = [-1000, -1000]
     await traffic(harness, source, 60, valid_prob=0.8, kinds=("qam", "uniform"), clear_prob=0.03)
+    await harness.drain()
+    harness.finish()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_alternate_banks(dut):
+    """two banks in alternate cycles, differing in ZSH and every field of the error stages"""
+    harness = Harness(dut, 6)
+    await harness.start()
+    source = Source(harness.rng)
+    pairs = [
+        (Bank(mode=0, fmt=1, grid=48, r2=30413, errsh_cma=0, errsh_rde=7, errsh_dd=2, zsh=0),
+         Bank(mode=1, fmt=2, grid=20, r2=45472, errsh_cma=9, errsh_rde=12, errsh_dd=0, zsh=5)),
+        (Bank(mode=1, fmt=3, grid=10, r2=46491, errsh_cma=4, errsh_rde=0, errsh_dd=1, zsh=15),
+         Bank(mode=2, fmt=0, grid=96, r2=18432, errsh_cma=12, errsh_rde=5, errsh_dd=3, zsh=3)),
+        (Bank(mode=2, fmt=1, grid=40, r2=30413, errsh_cma=31, errsh_rde=2, errsh_dd=0, zsh=0),
+         Bank(mode=0, fmt=3, grid=255, r2=(1 << 18) - 1, errsh_cma=20, errsh_rde=31, errsh_dd=6,
+              zsh=1)),
+        (Bank(mode=1, fmt=1, grid=48, r2=30413, errsh_cma=12, errsh_rde=12, errsh_dd=0, zsh=5),
+         Bank(mode=1, fmt=2, grid=20, r2=45472, errsh_cma=12, errsh_rde=22, errsh_dd=0, zsh=4)),
+    ]
+    for first, second in pairs:
+        await swap_bank(harness, source, 0, first)
+        await swap_bank(harness, source, 1, second)
+        await traffic(harness, source, BANK_LEAD + 1, tags=(0,))
+        for cycle in range(80):
+            tag = cycle % 2
+            kind = "qam" if cycle % 8 < 6 else "uniform"
+            await harness.step(source.beat(harness.banks[tag], kind), tag)
     await harness.drain()
     harness.finish()

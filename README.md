@@ -311,7 +311,7 @@ Neath-CPR's model and differential decoding.
 | quantity | target | measured | make target |
 |---|---|---|---|
 | latency, every mode, with and without gaps | at most 16 cycles, fixed | 8 cycles, one output per input beat, in every test | `make test` |
-| RTL against the bit-exact model | every output and captured tap | bit-exact in all 108 top-level and 6 error-unit tests, 128 and 8 lanes | `make test` |
+| RTL against the bit-exact model | every output and captured tap | bit-exact in all 108 top-level and 7 error-unit tests, 128 and 8 lanes | `make test` |
 | fixed-point penalty at a BER of 1e-2, 16-QAM, DD after CMA, DGD 0.5 symbol, dvTs 1e-4, random rotation | within 0.3 dB | +0.02 dB (17.14 against 17.12 dB) | `make eq-sweep` |
 | convergence from the centre spike, CMA then DD, 20 random rotations, default settings | converges and holds DD | 20 of 20, median 425 beats, worst 900 | `make eq-targets` |
 | DD under a rotation of 100 krad/s, 16-QAM | held | held, +0.22 dB; fastest rate held 200 krad/s | `make eq-targets` |
