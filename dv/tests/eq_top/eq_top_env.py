@@ -10,6 +10,7 @@ from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge
 
 from eqmodel import channel as eq_channel
 from eqmodel.fixed import Apb, EqConfig, EqTwin
+from eqmodel.regs import Bank
 from ncmodel import floatbps
 from top.nc_regs import RegisterMap
 
@@ -35,7 +36,7 @@ MODE_CMA = 0
 MODE_RDE = 1
 MODE_DD = 2
 
-# settings fields and reset bank
+# settings fields
 FIELD_REGISTER = {
     "MODE": "MODE",
     "FORMAT": "MODE",
@@ -54,25 +55,6 @@ FIELD_REGISTER = {
     "ZSH": "FREQ_CTRL",
     "FHOLD": "FREQ_CTRL",
     "THR": "LOS_THR",
-}
-DEFAULT_SETTINGS = {
-    "MODE": MODE_CMA,
-    "FORMAT": 1,
-    "FREEZE": 0,
-    "CAR_N": 5,
-    "G": 48,
-    "R2": 30413,
-    "MU_CMA": 10,
-    "MU_RDE": 10,
-    "MU_DD": 8,
-    "LEAK": 0,
-    "ERRSH_CMA": 12,
-    "ERRSH_RDE": 12,
-    "ERRSH_DD": 0,
-    "FAVG": 4,
-    "ZSH": 5,
-    "FHOLD": 0,
-    "THR": 1024,
 }
 STAGING_REGISTERS = ("MODE", "GRID", "R2", "MU", "ERRSH", "FREQ_CTRL", "LOS_THR")
 FORMATS = ("qpsk", "qam16", "qam64", "qam256")
@@ -102,6 +84,18 @@ class EqRegisters(RegisterMap):
             register = FIELD_REGISTER[name]
             words[register] |= self.pack(register, **{name: value})
         return {self.offset(name): word for name, word in words.items()}
+
+    def reset_settings(self):
+        """Settings fields of the model's reset bank, unpacked with the header's fields."""
+        words = Bank().to_words()
+        return {name: self.unpack(register, words[self.offset(register)], name)
+                for name, register in FIELD_REGISTER.items()}
+
+    def staging_fields(self, offset, word):
+        """Settings fields that a staging register holds when it contains word."""
+        register = next(name for name in STAGING_REGISTERS if self.offset(name) == offset)
+        return {name: self.unpack(register, word, name)
+                for name, owner in FIELD_REGISTER.items() if owner == register}
 
     def tap_offset(self, kind, filt, tap, part):
         return self.offset(kind, 2 * (15 * filt + tap) + part)
@@ -188,7 +182,9 @@ class EqEnv:
         self.reset_edge_before = False
         self.hold_in_reset = False
 
-        self.staging = dict(DEFAULT_SETTINGS)
+        self.reset_staging = self.regs.reset_settings()
+        self.staging = dict(self.reset_staging)
+        self.staging_offsets = set(self.regs.staging_words(self.staging))
         self.entries = deque()
         self.entry_cycles = []
         self.outputs = []
@@ -213,6 +209,7 @@ class EqEnv:
             self._drive(name, 0)
         cocotb.start_soon(self._cycle_loop())
         await self.reset(reset_cycles)
+        await self.check_staging("after reset")
 
     def reset_begin(self, cycles=4):
         """Hold reset low from the next cycle on. Queued beats keep draining unless hold_in_reset is set."""
@@ -222,6 +219,14 @@ class EqEnv:
     async def reset(self, cycles=4):
         self.reset_begin(cycles)
         await self.reset_done.wait()
+
+    async def check_staging(self, note=""):
+        """Read the staging registers back and compare them with the settings that stage() assumes."""
+        for offset, word in self.regs.staging_words(self.staging).items():
+            seen = await self.read(offset)
+            if seen != word:
+                seen = "unknown" if seen is None else f"{seen:#010x}"
+                self.fail(f"staging {offset:#05x} reads {seen} {note}, environment holds {word:#010x}")
 
     def watchdog(self, cycles):
         self.max_cycles = self.total + cycles
@@ -329,7 +334,7 @@ class EqEnv:
         return await self.write(self.regs.offset(register, index), data, **options)
 
     async def stage(self, **fields):
-        """Write the staging registers that the changed fields touch."""
+        """Write the staging registers whose words differ from what the block holds."""
         before = self.regs.staging_words(self.staging)
         for name, value in fields.items():
             if name not in FIELD_REGISTER:
@@ -420,7 +425,7 @@ class EqEnv:
                 self.cycle = 0
                 self.twin.reset()
                 self.out_index = 0
-                self.staging = dict(DEFAULT_SETTINGS)
+                self.staging = dict(self.reset_staging)
                 self.reset_done.set()
             drive("i_rst_n", 0 if resetting else 1)
 
@@ -527,6 +532,8 @@ class EqEnv:
                 self.fail(f"cycle {cycle}: {'write' if request.write else 'read'} {request.addr:#05x} "
                           f"PSLVERR {pslverr}, twin {int(want_error)}")
             request.twin_data = want_data
+            if request.write and not pslverr and request.addr in self.staging_offsets:
+                self._track_staging(request)
             if not request.write:
                 self.reads_compared += 1
                 if rdata is None:
@@ -571,6 +578,13 @@ class EqEnv:
                 lane = int(lanes[0])
                 self.fail(f"cycle {cycle}: {port} lane {lane} is {int(got[lane])}, twin {int(values[lane])} "
                           f"({lanes.size} lanes differ)")
+
+    def _track_staging(self, request):
+        """Follow every accepted staging write, so that a direct write_reg() cannot leave stage() a stale view."""
+        mask = sum(0xFF << (8 * lane) for lane in range(4) if request.strb >> lane & 1)
+        word = self.regs.staging_words(self.staging)[request.addr]
+        word = (word & ~mask) | (request.data & mask)
+        self.staging.update(self.regs.staging_fields(request.addr, word))
 
     # results
 

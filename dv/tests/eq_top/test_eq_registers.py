@@ -3,11 +3,13 @@ import numpy as np
 import cocotb
 
 from eq_top_env import COMMIT_HOLD, STAGING_REGISTERS, EqEnv, stream, valid_pattern
+from eqmodel import regs as eqregs
 
-# reset values
+# reset values, the staging copy from the model's reset bank
+RESET_BANK = eqregs.Bank().to_words()
 RESET_VALUES = {
-    "ID": 0x4E434551,
-    "VERSION": 0x00010000,
+    "ID": eqregs.ID_VALUE,
+    "VERSION": eqregs.VERSION_VALUE,
     "CTRL": 0,
     "COMMIT": 0,
     "TAP_CMD": 0,
@@ -23,13 +25,7 @@ RESET_VALUES = {
     "EPM_Y": 0,
     "FREQ_X": 0,
     "FREQ_Y": 0,
-    "MODE": 0x00050010,
-    "GRID": 0x00000030,
-    "R2": 0x000076CD,
-    "MU": 0x00080606,
-    "ERRSH": 0x00000C0C,
-    "FREQ_CTRL": 0x00000058,
-    "LOS_THR": 0x00000400,
+    **{name: RESET_BANK[getattr(eqregs, name)] for name in STAGING_REGISTERS},
 }
 READ_ONLY = ("ID", "VERSION", "STATUS", "BEAT_COUNT", "SAT_COUNT_X", "SAT_COUNT_Y", "ACC_SAT_COUNT",
              "COMMIT_COUNT", "REFUSE_COUNT", "EPM_X", "EPM_Y")
