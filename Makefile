@@ -247,6 +247,10 @@ pnr_macro_deps = $(foreach macro,$(PNR_MACROS_$(1)),\
   $(if $(call pnr_macro_laid,$(macro)),pnr-$(macro),$(call PNR_ABSTRACT,$(macro)).lef))
 $(foreach unit,$(PNR_UNITS),$(if $(PNR_MACROS_$(unit)),$(eval pnr-$(unit): $(call pnr_macro_deps,$(unit)))))
 
+# The step databases before the final one take about three quarters of a
+# unit's folder, and a whole run with them needs more than 55 GB, so they are
+# deleted once a unit is laid out unless PNR_KEEP_STAGES is set.
+PLATFORM_NAME = asap7
 pnr-%: SYNTH_THREADS = $(PNR_JOBS)
 pnr-%:
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
@@ -258,6 +262,8 @@ pnr-%:
 	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR))/$*/synth/$*.v $(PNR_FLOW_VARS) finish \
 	  $(if $(filter $*,$(PNR_ABSTRACT_UNITS)),generate_abstract) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
+	$(if $(PNR_KEEP_STAGES),,@cd $(PNR_DIR)/$*/results/$(PLATFORM_NAME)/$*/base && \
+	  rm -f [1-5]_*.odb 6_1_*.odb 6_1_merged.gds route.guide)
 
 # Equivalence of each routed netlist with the RTL at the layout size. The
 # flow writes no fill, tap or decap cells into its netlist, and they are
