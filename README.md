@@ -84,7 +84,7 @@ duplicates or corrupts data or hangs the block.
 | `make cd-sweep`, `make cd-targets` | the compensator's word-length sweep and its SNR targets, on its models |
 | `make coverage`, `make formal`, `make mutants` | sign-off checks of every block, see `doc/signoff.rst` |
 | `make synth` | full-size synthesis of all three blocks at the slow ASAP7 corner, unit by unit |
-| `make pnr` | layout of every block at 8 lanes from one configuration and SDC, Neath-CPR and the equalizer unit by unit and the compensator whole, one report row per layout |
+| `make pnr` | layout of every block at 8 lanes from one configuration and SDC, Neath-CPR and the equalizer unit by unit and the compensator whole, one report row per layout, then `make equiv` |
 | `make equiv` | equivalence of each unit's routed netlist with its RTL (`make equiv-UNIT` for one) |
 | `make gls` | the synthesized 8-lane tops of both blocks in gate-level testbenches, from X and against the models (`make gls-nc`, `make gls-eq`) |
 
@@ -101,7 +101,10 @@ running cocotb again. On a clean clone with an empty HOME, `.ci/run` passed in
 installation of the Python packages, and left an 8.5 GB build folder. Held to two cores by `taskset`, the
 same run passed in 1,927 s (elab 14 s, test 853, coverage 645, mutants 410,
 and beside them lint 389 and formal 532). `make
-synth`, `make pnr`, `make equiv` and `make gls` run outside CI. The tools
+synth`, `make pnr`, `make equiv` and `make gls` run outside CI. From a clean
+clone on eight cores, a plain `make synth` passed in 22 minutes and a plain
+`make pnr` in 93 minutes, with all 17 layouts meeting their checks and every
+proof passing, in about 20 GB of build folders. The tools
 behind these targets, their versions and the simulator modes are described in
 `tools/README.rst`, and the sign-off checks in `doc/signoff.rst`.
 
@@ -127,7 +130,7 @@ at a BER of 10^-2 with 2x10^5 symbols per point, N = 5 and B = 32.
 Full-size synthesis at the slow ASAP7 corner and 480 MHz runs unit by unit,
 because the whole top does not fit the machine (`make synth`). One call
 synthesizes the units of all three blocks, and the tables of the three blocks
-come from one such run (17 minutes on 3 threads). The metric is built at
+come from one such run (22 minutes on 8 threads, a plain `make synth`). The metric is built at
 the synthesis tool's next effort level, where the default left it 2 ps short
 (`tools/README.rst`). Slack is the
 synthesis tool's layout estimate. The metric's cell module is built once at
@@ -175,7 +178,7 @@ taps.
 |---|---|---|---|---|---|---|---|---|---|---|
 | nc_csr | 16,178 | 1,967.7 | 53.2% | +237.79 | +41.28 | +320.35 | +22.64 | 0 | 0 | 0 |
 | nc_polar | 12,916 | 1,625.9 | 48.5% | +185.08 | +45.43 | +617.35 | +16.20 | 0 | 0 | 0 |
-| nc_fot | 6,197 | 779.1 | 57.4% | +147.73 | +25.88 | +592.11 | +17.50 | 0 | 0 | 0 |
+| nc_fot | 6,050 | 764.5 | 56.3% | +122.11 | +25.29 | +580.44 | +16.88 | 0 | 0 | 0 |
 | nc_metric_settings | 47,744 | 5,663.3 | 63.7% | +326.71 | +32.66 | +804.81 | +12.24 | 0 | 0 | 0 |
 | nc_metric_lane | 18,586 | 2,061.2 | 52.9% | +165.64 | +39.00 | +604.30 | +15.67 | 0 | 0 | 0 |
 | nc_metric_cell | 2,769 | 276.2 | 52.2% | +53.03 | +39.44 | +548.56 | +14.60 | 0 | 0 | 0 |
@@ -197,7 +200,7 @@ paths from the inputs and to the outputs (`make pnr`).
 |---|---|---|---|---|---|---|
 | nc_csr | 70 | 133 to 155 | 71 to 83 | 460 | 421 | 0 |
 | nc_polar | 70 | 131 to 157 | 69 to 82 | 355 | 327 | 0 |
-| nc_fot | 70 | 113 to 135 | 60 to 68 | 1,113 | 839 | 0 |
+| nc_fot | 70 | 107 to 126 | 57 to 67 | 933 | 860 | 0 |
 | nc_metric_settings | 70 | 180 to 217 | 100 to 118 | 16,029 | 15,783 | 0 |
 | nc_metric_lane | 70 | 125 to 149 | 69 to 79 | 775 | 769 | 0 |
 | nc_metric_cell | 70 | 62 to 74 | 34 to 39 | 23 | 23 | 0 |
@@ -211,15 +214,15 @@ RTL taken as a free value.
 
 | unit | cells | result | seconds |
 |---|---|---|---|
-| nc_csr | 15,501 | equal | 4 |
-| nc_polar | 12,272 | equal | 5 |
-| nc_fot | 5,856 | equal | 3 |
-| nc_metric_settings | 46,520 | equal | 10 |
-| nc_metric_lane | 17,891 | equal | 8 |
-| nc_metric_cell | 2,599 | equal | 2 |
-| nc_window | 412,842 | equal | 80 |
-| nc_unwrap | 1,404 | equal | 1 |
-| nc_out | 39,382 | equal | 40 |
+| nc_csr | 15,501 | equal | 6 |
+| nc_polar | 12,272 | equal | 7 |
+| nc_fot | 5,709 | equal | 4 |
+| nc_metric_settings | 46,520 | equal | 8 |
+| nc_metric_lane | 17,891 | equal | 10 |
+| nc_metric_cell | 2,599 | equal | 3 |
+| nc_window | 412,842 | equal | 87 |
+| nc_unwrap | 1,404 | equal | 2 |
+| nc_out | 39,382 | equal | 45 |
 
 `make gls` ran the synthesized 8-lane top from X in the four-state simulator
 with the kit's cell models (27 s and 3.4 GB for the simulation). Every control output
@@ -246,11 +249,9 @@ The equalizer is complete and bit-exact to its model, and it is not yet
 released. It passes lint, elaboration, the tests, coverage, the formal proofs
 and the mutants in CI, and its gate-level runs (`make gls`) and the chain into
 Neath-CPR pass. Every unit meets the clock in its full-size synthesis
-(`make synth`). Every unit of its layout but the register and
-error units meets setup and hold at both corners (`make pnr`), and every
-routed unit is proved equal to its RTL (`make equiv`). `.ci/run` passes
-within the hour on two cores. The release waits for those two units to meet
-timing.
+(`make synth`). Every unit of its layout meets setup and hold at both
+corners, and every routed unit is proved equal to its RTL (`make pnr`).
+`.ci/run` passes within the hour on two cores.
 
 ```
  i_x_smp, i_y_smp, i_valid (256 samples per polarization and clock)
@@ -311,7 +312,7 @@ Neath-CPR's model and differential decoding.
 | quantity | target | measured | make target |
 |---|---|---|---|
 | latency, every mode, with and without gaps | at most 16 cycles, fixed | 8 cycles, one output per input beat, in every test | `make test` |
-| RTL against the bit-exact model | every output and captured tap | bit-exact in all 108 top-level and 7 error-unit tests, 128 and 8 lanes | `make test` |
+| RTL against the bit-exact model | every output and captured tap | bit-exact in all 116 top-level and 7 error-unit tests, 128 and 8 lanes | `make test` |
 | fixed-point penalty at a BER of 1e-2, 16-QAM, DD after CMA, DGD 0.5 symbol, dvTs 1e-4, random rotation | within 0.3 dB | +0.02 dB (17.14 against 17.12 dB) | `make eq-sweep` |
 | convergence from the centre spike, CMA then DD, 20 random rotations, default settings | converges and holds DD | 20 of 20, median 425 beats, worst 900 | `make eq-targets` |
 | DD under a rotation of 100 krad/s, 16-QAM | held | held, +0.22 dB; fastest rate held 200 krad/s | `make eq-targets` |
@@ -351,11 +352,11 @@ short.
 |---|---|---|---|---|
 | nc_eq_fir | 6,298,020 | 506,212 | 0 | +26 |
 | nc_eq_fir, 16 lanes (border paths) | 787,683 | 63,700 | 0 | +53 |
-| nc_eq_err | 3,225,744 | 433,801 | 9 | +106 |
+| nc_eq_err | 3,221,129 | 433,796 | 9 | +47 |
 | nc_eq_grad | 1,052,577 | 100,867 | 26 | +25 |
 | nc_eq_taps | 140,169 | 15,848 | 0 | +12 |
 | nc_eq_csr | 16,679 | 3,556 | 0 | +13 |
-| block | 10,733,189 | 1,060,284 | 35 | |
+| block | 10,728,574 | 1,060,279 | 35 | |
 
 The equalizer's sign-off checks run at 8 lanes beside Neath-CPR's
 (`doc/signoff.rst`). Its tests reach 100% of the lines and branches of every
@@ -375,9 +376,12 @@ instance per polarization and most of the unit, is laid out first as a unit
 of its own, and the rest of `nc_eq_err` places both routed searches as macros
 from their abstract and timing models. The frequency estimate `nc_eq_freq` is
 also laid out alone. Every unit routes with no DRC violation and the final
-design rule check finds nothing. Every unit but the error unit meets setup
-and hold at both corners at 480 MHz (`make pnr`). `nc_eq_err` misses setup at
-WC by 127.94 ps, listed among the known issues. Slack is in ps, and the area of
+design rule check finds nothing. Every unit meets setup and hold at both
+corners at 480 MHz (`make pnr`). The register unit is clocked through eight
+buffers ahead of its tree, so that its bank outputs hold at the border figure
+without hold buffers of their own, and the error unit's tree is not balanced
+to the searches' own insertion, so that the hold delay of its bank inputs goes
+to the searches' inputs (`doc/signoff.rst`). Slack is in ps, and the area of
 `nc_eq_err` includes its macros.
 
 | unit | cells | area (um2) | utilization | WC setup | WC hold | BC setup | BC hold | DRC | final check | unrouted |
@@ -386,9 +390,9 @@ WC by 127.94 ps, listed among the known issues. Slack is in ps, and the area of
 | nc_eq_taps | 190,948 | 19,384.5 | 56.6% | +83.78 | +58.56 | +590.21 | +17.06 | 0 | 0 | 0 |
 | nc_eq_grad (17 macros) | 633,246 | 82,119.7 | 51.0% | +34.26 | +49.31 | +282.57 | +9.92 | 0 | 0 | 0 |
 | nc_eq_fir | 478,999 | 59,414.4 | 50.4% | +148.22 | +50.37 | +513.62 | +16.25 | 0 | 0 | 0 |
-| nc_eq_search | 481,720 | 57,637.6 | 38.1% | +120.03 | +67.13 | +321.60 | +14.32 | 0 | 0 | 0 |
-| nc_eq_freq | 35,925 | 4,644.4 | 47.7% | +308.69 | +39.52 | +939.64 | +7.27 | 0 | 0 | 0 |
-| nc_eq_err (2 searches, 5 macros) | 182,291 | 332,280.0 | 88.4% | -127.94 | +31.50 | +479.13 | +11.79 | 0 | 0 | 0 |
+| nc_eq_search | 482,732 | 57,593.5 | 38.1% | +160.75 | +61.04 | +326.29 | +5.95 | 0 | 0 | 0 |
+| nc_eq_freq | 35,414 | 4,613.4 | 47.7% | +307.50 | +38.70 | +983.42 | +4.80 | 0 | 0 | 0 |
+| nc_eq_err (2 searches, 5 macros) | 167,550 | 330,874.0 | 88.0% | +153.83 | +42.50 | +697.63 | +5.49 | 0 | 0 | 0 |
 
 The borders are covered as in Neath-CPR, with a border figure of 250 ps, and
 the search, whose ports face only the error unit, keeps a figure of its own
@@ -402,25 +406,25 @@ hands on may take four fifths of it.
 | nc_eq_taps | 250 | 278 to 330 | 166 to 194 | 27,033 | 12,851 | 12,997 |
 | nc_eq_grad | 250 | 286 to 656 | 168 to 391 | 21,553 | 17,935 | 0 |
 | nc_eq_fir | 250 | 416 to 482 | 238 to 284 | 17,143 | 17,129 | 0 |
-| nc_eq_search | 410 | 647 to 786 | 370 to 434 | 18,446 | 3,463 | 0 |
-| nc_eq_freq | 250 | 217 to 258 | 115 to 133 | 616 | 512 | 101 |
-| nc_eq_err | 250 | 141 to 880 | 89 to 490 | 19,207 | 16,029 | 0 |
+| nc_eq_search | 410 | 638 to 721 | 362 to 409 | 18,942 | 3,620 | 0 |
+| nc_eq_freq | 250 | 212 to 256 | 117 to 137 | 599 | 510 | 85 |
+| nc_eq_err | 250 | 139 to 460 | 90 to 259 | 3,776 | 3,341 | 0 |
 
 `make equiv` proved each of these routed netlists equal to its RTL at 8 lanes
 with no x of the RTL taken as a free value, with the searches and register
-files of `nc_eq_err` compared at their pins. The search's proof ran with a
-budget of 19 GB (`make equiv-nc_eq_search EQUIV_MEM_GB=19`), where earlier
-runs limited to 8 and 9 GB ran out of memory.
+files of `nc_eq_err` compared at their pins. The proofs of `make pnr` run
+with no memory budget. The search's proof has needed up to 19 GB, and runs
+limited to 8 and 9 GB (`EQUIV_MEM_GB`) ran out of memory.
 
 | unit | cells | result | seconds |
 |---|---|---|---|
-| nc_eq_csr | 26,251 | equal | 11 |
-| nc_eq_taps | 187,174 | equal | 55 |
-| nc_eq_grad | 618,986 | equal | 336 |
-| nc_eq_fir | 468,174 | equal | 272 |
-| nc_eq_search | 468,025 | equal | 614 |
-| nc_eq_freq | 34,645 | equal | 24 |
-| nc_eq_err | 173,582 | equal | 169 |
+| nc_eq_csr | 26,251 | equal | 9 |
+| nc_eq_taps | 187,174 | equal | 65 |
+| nc_eq_grad | 618,986 | equal | 323 |
+| nc_eq_fir | 468,174 | equal | 246 |
+| nc_eq_search | 469,037 | equal | 303 |
+| nc_eq_freq | 34,137 | equal | 31 |
+| nc_eq_err | 158,841 | equal | 111 |
 
 `make gls` synthesized the equalizer's 8-lane top (2,012,272 cells, 249,453
 registers, 22 macros, the filter's lane kept as a module) and ran it from X
@@ -587,7 +591,7 @@ of the RTL taken as a free value.
 
 | unit | cells | result | seconds |
 |---|---|---|---|
-| nc_cd_top | 244,222 | equal | 294 |
+| nc_cd_top | 244,222 | equal | 173 |
 
 ## Known issues
 
@@ -601,10 +605,9 @@ of the RTL taken as a free value.
 | The random-commit test counts slips far from a switch instead of failing on them | At 20 dB, epochs drawn with N = 3 and pMAP slip on their own (6 in 52 commits, also in the model with no commit). Slips within 159 symbols of a switch fail the test. |
 | OpenROAD's own design rule check, run as DEF on the final layouts of an earlier round of `make pnr`, reported 503 items in seven units where the flow's check of the same layouts reported none, and it has not been run on the present layouts | Corner spacing items on M2 and M3 (129) come from its reading of the corner rule as the larger axis gap, and the min-width items (3) are routing patches that overlap a wider wire end, so neither is a violation (`doc/signoff.rst`). Corner spacing items on M4 and M6 (6) and end-of-line, keep-out and spacing items on M1 to M4 (365, nearly all between shapes of one net) have not been explained, although the platform's KLayout deck flags none of the places of OpenROAD's items in `nc_fot`. `nc_window` was not checked this way, because the machine ran out of memory when the check had reached 11 GB. |
 | The platform's KLayout deck, run on an earlier layout of `nc_fot` alone, flagged 82 items of M4 and M5 tip-to-tip and parallel-run rules (M4.S.3, M4.S.5, M5.S.5) and items within the standard cells | The LEF that the router follows does not carry these rules, and the deck is not part of `make pnr` (29 minutes on one core for `nc_fot`). The items have not been analysed. |
-| `nc_eq_err` misses setup at WC by 127.94 ps, from the bank input `i_banks[189]` through 51 hold buffers and the square of the grid step into `grid_sq_r` (`make pnr`) | The unit's tree is built out to the searches' own insertion and clocks its registers from 141 to 880 ps at WC, so a bank bit that may change from 250 ps on needs about 600 ps of hold delay into its late registers, and the hold repair put its buffers where they also lengthen the long paths of the square. Four layouts were made as the SDC gained its border kinds: -247.18 ps with every border at half the period, about -94 ps at global routing with the banks and the frequency at their own times (stopped there), -87.74 ps with the error power and errors as well, on the reset, and -127.94 ps once the reset kept a fifth of the period. A layout of the unit whose tree is not built out to the searches, so that the hold delay moves to the searches' inputs, has not been tried. |
+| The open static timer, run on the routed netlist, constraints and parasitics of an earlier layout of `nc_eq_csr`, read its BC hold 6.6 ps worse than the router's own timing of the same files, and units whose BC hold is under 7 ps in the router (`nc_eq_search` +5.95, `nc_eq_err` +5.49, `nc_eq_freq` +4.80, `nc_cd_top` +6.35, `nc_window` +6.95) have not been timed that way (`make pnr`) | The open timer places that unit's BC clock about 4 ps earlier. Sign-off here is the router's timing, and the difference has not been traced. |
 | Every border is covered on the assumption that the top brings the clock edge to the clock pin of every unit at the same time, with 20 ps of hold and 80 ps of setup for the wires and the skew between units | No top with the laid-out units placed in it has been built or timed. |
-| The units with deep clock trees carry many hold buffers at their inputs, `nc_window` 67,376 (16% of its cells), `nc_metric_settings` 15,783 and the equalizer's filter, gradient and error units 16,000 to 18,000 each, and the equalizer's tap unit carries 12,997 at its outputs (`make pnr`) | One border figure serves both corners and every unit. An input into registers that the unit's tree clocks late at WC needs the whole difference as delay, and an output that leaves early at BC likewise. A top whose tree gave each unit its clock earlier by the unit's own insertion would remove most of them, and budgets would then be drawn from each unit's tree. |
-| `nc_eq_search` was laid out before the reset had a budget of its own, and `nc_eq_err` places the abstract and timing models of that layout (`make pnr`) | The reset then had to settle by half the period, so the search's check was stricter than the present SDC's fifth of the period on that port and the same on every other port. Its proof needs 19 GB, and it was not laid out again. |
+| The units with deep clock trees carry many hold buffers at their inputs, `nc_window` 67,376 (16% of its cells), `nc_metric_settings` 15,783 and the equalizer's filter and gradient units about 17,000 to 18,000 each, and the equalizer's tap unit carries 12,997 at its outputs (`make pnr`) | One border figure serves both corners and every unit. An input into registers that the unit's tree clocks late at WC needs the whole difference as delay, and an output that leaves early at BC likewise. A top whose tree gave each unit its clock earlier by the unit's own insertion would remove most of them, and budgets would then be drawn from each unit's tree. |
 | 256-QAM with a 200 MHz offset and the reset (16-QAM) step sizes gives 62.1 and 54.5% wrong DD decisions, against 46.8 and 23.7% with its own settings (`make eq-targets`, printed row) | The reset values suit 16-QAM, and software writes the row of the specification's settings table for another format. With an adaptation delay of 39 cycles this row lost DD at 25.4 dB; with the present 42 it holds on the same seed. |
 | The share of wrong DD decisions with a 200 MHz offset is well above that of a slicer given the true phase at 64- and 256-QAM (`make eq-targets`) | At the SNR of a BER of 1e-2, 27.3% against 16.3% at 64-QAM and 46.8% against 29.0% at 256-QAM, with an rms phase error of the carrier search of 9.5 and 13.9 degrees. Its window is at most 15 lanes over 30 search lanes, and the fourth-power frequency estimate was off by up to 75 MHz at 256-QAM. A wider search (a 4-bit `CAR_N` and 46 search lanes) would change the RTL and has not been made. Holding `F` in DD did not help 256-QAM. |
 | The carrier search routes only on M2 to M5, and the power grid of `nc_eq_err` warns of 19 missing M4 to M5 vias at the edge of one register file | The search's abstract leaves M6 free for the error unit's power stripes. The missing vias were not checked further, and the router's and the final design rule checks report nothing. |
