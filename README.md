@@ -96,10 +96,11 @@ output that differs from the recorded one (`tools/README.rst`). Lint runs
 beside the other targets from the start, and the formal proofs beside
 coverage. Coverage replays the runs that `make test` recorded instead of
 running cocotb again. On a clean clone with an empty HOME, `.ci/run` passed in
-622 s on eight cores (elab 9 s, test 269 with 440 tests passed, coverage
-173, mutants 167, and beside them lint 176 and formal 147), including the
-installation of the Python packages, and left an 8.5 GB build folder. Held to two cores by `taskset`, the
-same run passed in 1,927 s (elab 14 s, test 853, coverage 645, mutants 410,
+1,045 s on eight cores (elab 12 s, test 515 with 449 tests passed, coverage
+263, mutants 253, and beside them lint 243 and formal 252), including the
+installation of the Python packages, and left an 8.5 GB build folder. Held to
+two cores by `taskset`, the run before the bank-switch tests were added passed
+in 1,927 s, and the present tree has not been run that way (elab 14 s, test 853, coverage 645, mutants 410,
 and beside them lint 389 and formal 532). `make
 synth`, `make pnr`, `make equiv` and `make gls` run outside CI. From a clean
 clone on eight cores, a plain `make synth` passed in 22 minutes and a plain
@@ -362,7 +363,10 @@ The equalizer's sign-off checks run at 8 lanes beside Neath-CPR's
 (`doc/signoff.rst`). Its tests reach 100% of the lines and branches of every
 `rtl/nc_eq_*.sv` file, with two written exclusions, and hit all 62 cover
 points of its test plan (`make coverage`). Of its 30 mutants 29 are killed and
-1 is proved equivalent by eqy (`make mutants`). The commit rules of the
+1 is proved equivalent by eqy (`make mutants`). The mutant that reads the
+loss-of-signal threshold a stage late is killed by `test_eq_banks`, because
+`test_eq_modes`, which killed it before, no longer reaches such a switch once
+its settings are written as it asks. The commit rules of the
 register unit and the commands and discard window of the tap unit are proved
 by k-induction (`make formal`).
 
